@@ -1,0 +1,120 @@
+# Checks, tests and synthesis of elb_tiadc. The commands of the simulator and of synthesis are in
+# tools/tools.mk, and every target writes into build/<target>/.
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -ec
+.DEFAULT_GOAL := ci
+
+VARIANTS := gos go
+BUILD := build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 300
+VERILATOR_JOBS ?= 4
+
+MACROS := RM_IHPSG13_2P_64x32_c2
+MACRO_MODELS := $(MACROS:%=dv/sim_models/%.sv)
+CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
+TB_FILES ?= dv/tb/tb.f
+TB_TOP := tb_elb_tiadc
+TESTS ?= dv/tests
+UNITS ?= dv/unit
+TOP_LISTS := $(filter-out %/verilator.list %/known_issues.list,$(sort $(wildcard $(TESTS)/*.list)))
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+include tools/tools.mk
+include syn/synth.mk
+
+RUN_TESTS := python3 dv/run_tests.py
+
+.PHONY: ci lint elab test synth mutant tools-check clean
+
+# Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
+LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
+             $(BUILD)/lint/slang-tb.log
+
+lint: $(LINT_LOGS)
+	@echo "lint passed: $(notdir $^)"
+
+$(BUILD)/lint/verilator-%.log: FORCE
+	@mkdir -p $(@D)
+	verilator --lint-only -Wall rtl/lint/verilator.vlt -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) $(CHECKERS) \
+	  --top-module elb_tiadc_$* > $@ 2>&1 || { cat $@; exit 1; }
+
+$(BUILD)/lint/slang-%.log: FORCE
+	@mkdir -p $(@D)
+	slang -f rtl/lint/slang.f -Werror -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) $(CHECKERS) \
+	  --top elb_tiadc_$* > $@ 2>&1 || { cat $@; exit 1; }
+
+$(BUILD)/lint/slang-tb.log: FORCE
+	@mkdir -p $(@D)
+	slang -f $(TB_FILES) --top $(TB_TOP) > $@ 2>&1 || { cat $@; exit 1; }
+
+# Elaboration by synthesis with the chip rules
+ELAB_LOGS := $(VARIANTS:%=$(BUILD)/elab/%.log)
+
+elab: $(ELAB_LOGS)
+	@echo "elab passed: $(notdir $^)"
+
+$(BUILD)/elab/%.log: FORCE
+	@mkdir -p $(@D)
+	$(ELAB_RUN) --top elb_tiadc_$* -f rtl/elb_tiadc_$*.f > $@ 2>&1 || { cat $@; exit 1; }
+	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
+
+# Tests: the simulator runs the top-level and unit lists, Verilator runs its subset of the top level
+VERILATOR_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
+  -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
+VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+VERILATOR_FAIL_RE = %(Error|Fatal)
+TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
+
+test:
+	@$(RUN_TESTS) run --out $(BUILD)/test/sim $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) \
+	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
+	  --units $(UNITS) --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
+	@$(RUN_TESTS) run --out $(BUILD)/test/verilator $(TEST_OPTIONS) \
+	  --bench top,$(TB_TOP),$(TB_FILES),$(TESTS)/verilator.list \
+	  --build-cmd '$(VERILATOR_BUILD)' --run-cmd '$(VERILATOR_RUN)' --fail-re '$(VERILATOR_FAIL_RE)' || true
+	@$(RUN_TESTS) summary $(BUILD)/test/sim $(BUILD)/test/verilator
+
+# Synthesis of each variant with area, cells, slack per clock and the TMR flop count
+synth: $(VARIANTS:%=synth-%)
+
+synth-%:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(BUILD)/synth/$*
+	SYN_TOP=elb_tiadc_$* SYN_FILELIST=rtl/elb_tiadc_$*.f SYN_OUT=$(BUILD)/synth/$* \
+	  SYN_LIBS="$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)" SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" \
+	  SYN_SDC=$(SYN_SDC) SYN_CLOCKS="$(SYN_CLOCKS)" SYN_RESETS="$(SYN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
+	  $(SYN_RUN) > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	python3 syn/tmr_count.py $(BUILD)/synth/$*/elb_tiadc_$*.v --top elb_tiadc_$* | tee $(BUILD)/synth/$*/tmr.txt
+	@cat $(BUILD)/synth/$*/report.txt
+
+# One mutant of dv/mutants/mutants.tsv, applied to a copy of rtl/ and dv/ and run against its test
+mutant:
+	@test -n "$(ID)" || { echo "usage: make mutant ID=<id>"; exit 2; }
+	@python3 dv/mutants/mutants.py apply $(ID) $(BUILD)/mutants/$(ID)
+	@cd $(BUILD)/mutants/$(ID) && for v in $(VARIANTS); do \
+	  slang -q -f rtl/elb_tiadc_$$v.f $(MACRO_MODELS) --top elb_tiadc_$$v || { echo "$(ID) does not build"; exit 3; }; done
+	@cd $(BUILD)/mutants/$(ID) && status=0 && python3 $(CURDIR)/dv/run_tests.py run --out result --jobs 1 \
+	  --timeout $(TEST_TIMEOUT) $(SIM_TEST_OPTIONS) --bench "$$(cat bench.txt)" \
+	  --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || status=$$?; \
+	  if [ $$status = 1 ]; then echo "$(ID) killed"; \
+	  elif [ $$status = 0 ]; then echo "$(ID) survived"; exit 1; else exit $$status; fi
+
+# CI runs all three checks and fails if any failed
+ci:
+	@status=0; for target in lint test elab; do $(MAKE) -k --no-print-directory $$target || status=1; done; \
+	  exit $$status
+
+tools-check:
+	@for tool in $(SIMULATOR) $(SYNTHESIS) $(LAYOUT) $(EQUIVALENCE) verilator slang python3; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@$(TOOL_VERSIONS); verilator --version; slang --version
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth

@@ -1,0 +1,8 @@
+// Lint options and waivers for slang, each waiver with its reason
+-Wextra
+-Wunused
+
+// The package serves both variants, the testbench and the register header, so each variant
+// leaves some of its constants and types unused.
+-Wno-unused-package-parameter
+-Wno-unused-package-typedef

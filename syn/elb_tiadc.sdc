@@ -1,0 +1,30 @@
+# Timing constraints of elb_tiadc_gos and elb_tiadc_go
+
+# Clocks
+create_clock -name adc_clk -period 12.500 [get_ports adc_clk]
+create_clock -name sys_clk -period 10.417 [get_ports sys_clk]
+
+# The two domains only meet through synchronizers, the Gray-coded FIFO pointers and handshakes
+set_clock_groups -asynchronous -group [get_clocks adc_clk] -group [get_clocks sys_clk]
+
+# Converter port, 30% of the period outside at most and 0.5 ns at least
+set adc_inputs [get_ports {adc_sample* adc_over_range* adc_frame_sync}]
+set_input_delay -clock adc_clk -max 3.750 $adc_inputs
+set_input_delay -clock adc_clk -min 0.500 $adc_inputs
+
+# APB4 and AXI4-Stream
+set sys_inputs [get_ports {apb_psel apb_penable apb_pwrite apb_paddr* apb_pwdata* apb_pstrb* apb_pprot* axis_tready}]
+set_input_delay -clock sys_clk -max 3.125 $sys_inputs
+set_input_delay -clock sys_clk -min 0.500 $sys_inputs
+
+set sys_outputs [get_ports {apb_prdata* apb_pready apb_pslverr axis_tvalid axis_tdata* axis_tuser axis_tlast alarm_irq status*}]
+set_output_delay -clock sys_clk -max 3.125 $sys_outputs
+set_output_delay -clock sys_clk -min -0.200 $sys_outputs
+
+# Resets assert asynchronously and are released through the reset synchronizers. Their delays
+# are given for completeness and the paths are not timed from the port.
+set_input_delay -clock adc_clk -max 3.750 [get_ports adc_rst_n]
+set_input_delay -clock adc_clk -min 0.500 [get_ports adc_rst_n]
+set_input_delay -clock sys_clk -max 3.125 [get_ports sys_rst_n]
+set_input_delay -clock sys_clk -min 0.500 [get_ports sys_rst_n]
+set_false_path -from [get_ports {adc_rst_n sys_rst_n}]

@@ -1,0 +1,13 @@
+# Synthesis settings for IHP SG13G2 at the slow corner (1.08 V, 125 C)
+
+IHP_REF = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SRAM = RM_IHPSG13_2P_64x32_c2
+
+SYN_STDCELL_LIB = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYN_MACRO_LIBS = $(IHP_REF)/sg13g2_sram/lib/$(SRAM)_slow_1p08V_125C.lib
+SYN_TECH_LEF = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
+SYN_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef $(IHP_REF)/sg13g2_sram/lef/$(SRAM).lef
+SYN_SDC = syn/elb_tiadc.sdc
+SYN_CLOCKS = adc_clk sys_clk
+SYN_RESETS = adc_rst_n sys_rst_n
+SYN_THREADS ?= 2
