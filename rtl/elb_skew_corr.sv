@@ -1,0 +1,294 @@
+// Skew correction with an antisymmetric differentiator across beat boundaries
+//
+// Every sample j gets y = v + s_k d, where d is the derivative from the constant
+// three-digit table in elb_diff_pkg. The lanes at either end of a beat need samples of
+// the previous and the next beat, so we hold one beat back and read the window from the
+// incoming beat, the held beat and the one before it. The pair differences are
+// registered, then each lane sums its shifted differences in a carry-save tree and one
+// carry-propagate adder, and the skew product, its rounding and the saturation follow
+// in three more stages.
+module elb_skew_corr
+  import elb_pkg::*;
+  import elb_diff_pkg::*;
+(
+    input  logic                    clk,
+    input  v_sample_t   [LANES-1:0] og_skew_beat_s4,
+    input  beat_flags_t             og_skew_flags_s4,
+    input  coef_set_t               og_skew_coef_s4,
+    output out_beat_t               skew_fifo_beat_s10,
+    output beat_flags_t             skew_fifo_flags_s10,
+    output coef_set_t               skew_fifo_coef_s10
+);
+
+  localparam int unsigned TAPS = DIFF_TAPS_HALF;
+  localparam int unsigned WINDOW = LANES + 2 * TAPS;
+
+  // Skew product in two halves of the derivative
+  localparam int unsigned DERIV_LO_W = DIFF_OUT_W / 2;
+  localparam int unsigned DERIV_HI_W = DIFF_OUT_W - DERIV_LO_W;
+  localparam int unsigned PART_LO_W = SKEW_DP_W + DERIV_LO_W + 1;
+  localparam int unsigned PART_HI_W = SKEW_DP_W + DERIV_HI_W;
+  localparam int unsigned CORR_SHIFT = SKEW_DP_FRAC;
+
+  typedef logic signed [DIFF_PAIR_W-1:0] pair_t;
+  typedef logic signed [DIFF_SUM_W-1:0] deriv_sum_t;
+  typedef logic signed [DIFF_OUT_W-1:0] deriv_t;
+  typedef logic signed [PART_LO_W-1:0] part_lo_t;
+  typedef logic signed [PART_HI_W-1:0] part_hi_t;
+  typedef logic signed [SKEW_PROD_W-1:0] skew_prod_t;
+  typedef logic signed [SKEW_CORR_W-1:0] corr_t;
+  typedef logic signed [SKEW_SUM_W-1:0] y_sum_t;
+
+  localparam skew_prod_t CORR_ROUND = skew_prod_t'(1) <<< (CORR_SHIFT - 1);
+
+  // Nonzero digits of the table, one adder-tree term each
+  function automatic int unsigned count_digits(input bit negative_only);
+    int unsigned count = 0;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      for (int digit = 0; digit < DIFF_DIGITS; digit++) begin
+        if (DIFF_DIGIT_SIGN[tap][digit] < 0 || (!negative_only && DIFF_DIGIT_SIGN[tap][digit] > 0)) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Tap and digit of the n-th nonzero digit
+  function automatic int unsigned term_position(input int unsigned term, input bit want_digit);
+    int unsigned seen = 0;
+    int unsigned position = 0;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      for (int digit = 0; digit < DIFF_DIGITS; digit++) begin
+        if (DIFF_DIGIT_SIGN[tap][digit] != 0) begin
+          if (seen == term) begin
+            position = want_digit ? digit : tap;
+          end
+          seen++;
+        end
+      end
+    end
+    return position;
+  endfunction
+
+  // Table entries, read through functions so generate can use them
+  function automatic int digit_sign(input int unsigned tap, input int unsigned digit);
+    int sign = 0;
+    for (int unsigned row = 0; row < TAPS; row++) begin
+      for (int unsigned column = 0; column < DIFF_DIGITS; column++) begin
+        if (row == tap && column == digit) begin
+          sign = DIFF_DIGIT_SIGN[row][column];
+        end
+      end
+    end
+    return sign;
+  endfunction
+
+  function automatic int unsigned digit_shift(input int unsigned tap, input int unsigned digit);
+    int unsigned shift = 0;
+    for (int unsigned row = 0; row < TAPS; row++) begin
+      for (int unsigned column = 0; column < DIFF_DIGITS; column++) begin
+        if (row == tap && column == digit) begin
+          shift = DIFF_DIGIT_SHIFT[row][column];
+        end
+      end
+    end
+    return shift;
+  endfunction
+
+  localparam int unsigned DIGIT_TERMS = count_digits(1'b0);
+  localparam int unsigned NEGATIVE_DIGITS = count_digits(1'b1);
+  localparam int unsigned TERMS = DIGIT_TERMS + 1;
+
+  // Negative digits are added inverted, so their +1 joins the rounding constant
+  localparam deriv_sum_t TREE_CONSTANT = (deriv_sum_t'(1) <<< (DIFF_FRAC - 1))
+                                       + deriv_sum_t'(NEGATIVE_DIGITS);
+
+  // Carry-save levels, three terms in and two out per compressor
+  function automatic int unsigned level_terms(input int unsigned level);
+    int unsigned count = TERMS;
+    for (int unsigned step = 0; step < level; step++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned level_base(input int unsigned level);
+    int unsigned base = 0;
+    for (int unsigned step = 0; step < level; step++) begin
+      base += level_terms(step);
+    end
+    return base;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned level = 0;
+    int unsigned count = TERMS;
+    while (count > 2) begin
+      count = 2 * (count / 3) + count % 3;
+      level++;
+    end
+    return level;
+  endfunction
+
+  localparam int unsigned LEVELS = tree_levels();
+  localparam int unsigned NODES = level_base(LEVELS) + 2;
+
+  v_sample_t   [LANES-1:0] v_s5;
+  v_sample_t   [LANES-1:0] v_s6;
+  v_sample_t   [LANES-1:0] v_s7;
+  v_sample_t   [LANES-1:0] v_s8;
+  v_sample_t   [LANES-1:0] v_s9;
+  beat_flags_t             flags_s5;
+  beat_flags_t             flags_s6;
+  beat_flags_t             flags_s7;
+  beat_flags_t             flags_s8;
+  beat_flags_t             flags_s9;
+  beat_flags_t             flags_s10;
+  coef_set_t               coef_s5;
+  coef_set_t               coef_s6;
+  coef_set_t               coef_s7;
+  coef_set_t               coef_s8;
+  coef_set_t               coef_s9;
+  coef_set_t               coef_s10;
+  v_sample_t               window    [WINDOW];
+  pair_t                   pair_s6   [ LANES] [TAPS];
+  deriv_t                  deriv_d   [ LANES];
+  deriv_t                  deriv_s7  [ LANES];
+  part_lo_t                part_lo_s8[ LANES];
+  part_hi_t                part_hi_s8[ LANES];
+  corr_t                   corr_s9   [ LANES];
+  out_beat_t               y_s10;
+
+  // Beat, flags and coefficients down the pipeline, v_s5 and v_s6 hold the window
+  always_ff @(posedge clk) begin
+    v_s5      <= og_skew_beat_s4;
+    v_s6      <= v_s5;
+    v_s7      <= v_s6;
+    v_s8      <= v_s7;
+    v_s9      <= v_s8;
+    flags_s5  <= og_skew_flags_s4;
+    flags_s6  <= flags_s5;
+    flags_s7  <= flags_s6;
+    flags_s8  <= flags_s7;
+    flags_s9  <= flags_s8;
+    flags_s10 <= flags_s9;
+    coef_s5   <= og_skew_coef_s4;
+    coef_s6   <= coef_s5;
+    coef_s7   <= coef_s6;
+    coef_s8   <= coef_s7;
+    coef_s9   <= coef_s8;
+    coef_s10  <= coef_s9;
+  end
+
+  // Sample window, sample j of the held beat at index j + TAPS
+  always_comb begin
+    for (int index = 0; index < TAPS; index++) begin
+      window[index] = v_s6[LANES-TAPS+index];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      window[TAPS+lane] = v_s5[lane];
+    end
+    for (int index = 0; index < TAPS; index++) begin
+      window[TAPS+LANES+index] = og_skew_beat_s4[index];
+    end
+  end
+
+  // Pair differences
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        pair_s6[lane][tap] <= pair_t'(window[TAPS+lane+tap+1]) - pair_t'(window[TAPS+lane-tap-1]);
+      end
+    end
+  end
+
+  // Adder tree per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // Split for Verilator, which otherwise sees one array feeding itself
+    deriv_sum_t node[NODES]  /* verilator split_var */;
+
+    for (genvar term = 0; term < DIGIT_TERMS; term++) begin : g_term
+      localparam int unsigned TAP = term_position(term, 1'b0);
+      localparam int unsigned DIGIT = term_position(term, 1'b1);
+      localparam int unsigned SHIFT = digit_shift(TAP, DIGIT);
+
+      if (digit_sign(TAP, DIGIT) > 0) begin : g_plus
+        assign node[term] = deriv_sum_t'(pair_s6[lane][TAP]) <<< SHIFT;
+      end else begin : g_minus
+        assign node[term] = ~(deriv_sum_t'(pair_s6[lane][TAP]) <<< SHIFT);
+      end
+    end
+    assign node[DIGIT_TERMS] = TREE_CONSTANT;
+
+    for (genvar level = 0; level < LEVELS; level++) begin : g_level
+      localparam int unsigned IN_BASE = level_base(level);
+      localparam int unsigned OUT_BASE = level_base(level + 1);
+      localparam int unsigned CSA_GROUPS = level_terms(level) / 3;
+      localparam int unsigned REST = level_terms(level) % 3;
+
+      for (genvar group = 0; group < CSA_GROUPS; group++) begin : g_csa
+        deriv_sum_t in_a;
+        deriv_sum_t in_b;
+        deriv_sum_t in_c;
+        assign in_a = node[IN_BASE+3*group];
+        assign in_b = node[IN_BASE+3*group+1];
+        assign in_c = node[IN_BASE+3*group+2];
+        assign node[OUT_BASE+2*group] = in_a ^ in_b ^ in_c;
+        assign node[OUT_BASE+2*group+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) <<< 1;
+      end
+
+      for (genvar rest = 0; rest < REST; rest++) begin : g_pass
+        assign node[OUT_BASE+2*CSA_GROUPS+rest] = node[IN_BASE+3*CSA_GROUPS+rest];
+      end
+    end
+
+    assign deriv_d[lane] = deriv_t'((node[NODES-2] + node[NODES-1]) >>> DIFF_FRAC);
+  end
+
+  // Derivative
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      deriv_s7[lane] <= deriv_d[lane];
+    end
+  end
+
+  // Skew product halves
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      part_lo_s8[lane] <= coef_s7.skew[lane%SUBADCS] * $signed(
+          {1'b0, deriv_s7[lane][DERIV_LO_W-1:0]}
+      );
+      part_hi_s8[lane] <= coef_s7.skew[lane%SUBADCS] * $signed(
+          deriv_s7[lane][DIFF_OUT_W-1:DERIV_LO_W]
+      );
+    end
+  end
+
+  // Skew product and rounding
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      corr_s9[lane] <= corr_t'(((skew_prod_t'(part_hi_s8[lane]) <<< DERIV_LO_W)
+                              + skew_prod_t'(part_lo_s8[lane])
+                              + CORR_ROUND) >>> CORR_SHIFT);
+    end
+  end
+
+  // Add and saturate
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      y_sum_t y_sum;
+      y_sum = y_sum_t'(v_s9[lane]) + y_sum_t'(corr_s9[lane]);
+      if (y_sum[SKEW_SUM_W-1:OUT_W-1] == '0 || y_sum[SKEW_SUM_W-1:OUT_W-1] == '1) begin
+        y_s10[lane] <= y_sum[OUT_W-1:0];
+      end else begin
+        y_s10[lane] <= {y_sum[SKEW_SUM_W-1], {(OUT_W - 1) {~y_sum[SKEW_SUM_W-1]}}};
+      end
+    end
+  end
+
+  assign skew_fifo_beat_s10  = y_s10;
+  assign skew_fifo_flags_s10 = flags_s10;
+  assign skew_fifo_coef_s10  = coef_s10;
+
+endmodule
