@@ -1,0 +1,87 @@
+// AXI4-Stream handshake and block framing, bound to every elb_fifo_rd
+module elb_axis_chk
+  import elb_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              tvalid,
+    input logic              tready,
+    input logic [BEAT_W-1:0] tdata,
+    input logic              tuser,
+    input logic              tlast,
+    input logic              stream_abort
+);
+
+  logic active;
+  logic transfer;
+  logic abort_start;
+  logic in_block_q;
+  logic in_block_d;
+  logic abort_q;
+  logic tail_q;
+  logic tail_d;
+
+  // Checks start one cycle after reset, and stop as soon as it asserts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else begin
+      active <= 1'b1;
+    end
+  end
+  assign transfer = tvalid && tready;
+  assign abort_start = stream_abort && !abort_q;
+
+  // Block tracking. An abort lets the beat being presented go out, then closes the block.
+  always_comb begin
+    in_block_d = transfer ? !tlast : in_block_q;
+    tail_d = tail_q;
+    if (tail_q && transfer) begin
+      in_block_d = 1'b0;
+      tail_d = 1'b0;
+    end
+    if (abort_start) begin
+      if (tvalid && !tready) begin
+        tail_d = 1'b1;
+      end else begin
+        in_block_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_block_q <= 1'b0;
+      abort_q    <= 1'b0;
+      tail_q     <= 1'b0;
+    end else begin
+      in_block_q <= in_block_d;
+      abort_q    <= stream_abort;
+      tail_q     <= tail_d;
+    end
+  end
+
+  // Handshake
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!active) tvalid && !tready |=> tvalid);
+
+  a_payload_stable :
+  assert property (@(posedge clk) disable iff (!active) tvalid && !tready |=> $stable(
+      tdata
+  ) && $stable(
+      tuser
+  ) && $stable(
+      tlast
+  ));
+
+  // Framing
+  a_start_has_user :
+  assert property (@(posedge clk) disable iff (!active) transfer && !in_block_q |-> tuser);
+
+  a_user_outside_block :
+  assert property (@(posedge clk) disable iff (!active) transfer && tuser |-> !in_block_q);
+
+  a_last_inside_block :
+  assert property (@(posedge clk) disable iff (!active) transfer && tlast |-> in_block_q || tuser);
+
+endmodule

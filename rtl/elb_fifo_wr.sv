@@ -1,0 +1,295 @@
+// Output FIFO write side: block admission, entry tags and the write pointers
+//
+// A beat spends one cycle in the admission register and is written into the RAM on the
+// next edge. At an eligible block start we check, against the read pointer as seen here,
+// that the whole block fits. An admitted block is written to its full length whatever the
+// aligner does next, and a block that does not fit is dropped whole and stops admission
+// until the next frame start.
+module elb_fifo_wr
+  import elb_pkg::*;
+#(
+    parameter int unsigned DROP_COUNT_W = 16
+) (
+    input  logic                         clk,
+    input  logic      [             2:0] rst_n,
+    input  out_beat_t                    corr_fifo_beat,
+    input  logic                         align_beat_locked,
+    input  logic                         align_beat_frame_start,
+    input  logic                         align_beat_block_start,
+    input  logic      [ BLOCK_LEN_W-1:0] align_block_len,
+    output logic                         wr_ram_en,
+    output logic      [ FIFO_ADDR_W-1:0] wr_ram_addr,
+    output logic      [      BEAT_W-1:0] wr_ram_data,
+    output fifo_tag_t [  FIFO_DEPTH-1:0] wr_rd_tags,
+    output logic      [  FIFO_PTR_W-1:0] wr_rd_ptr_gray,
+    output logic      [  FIFO_PTR_W-1:0] wr_rd_end_count_gray,
+    output logic                         wr_rd_reset_req,
+    output logic                         wr_rd_reset_ack,
+    input  logic      [  FIFO_PTR_W-1:0] rd_wr_ptr_gray,
+    input  logic                         rd_wr_reset_req,
+    input  logic                         rd_wr_reset_ack,
+    output logic                         wr_link_up,
+    output logic                         wr_overflow_pulse,
+    output logic      [DROP_COUNT_W-1:0] wr_drop_count,
+    output logic                         wr_tmr_mismatch
+);
+
+  localparam logic [FIFO_PTR_W:0] ROOM_MAX = (FIFO_PTR_W + 1)'(FIFO_DEPTH);
+  localparam logic [BLOCK_LEN_W-1:0] ONE_BEAT = BLOCK_LEN_W'(1);
+
+  // The tags sit beside the RAM data and, like it, keep no reset. The read side samples
+  // them from the other clock domain, and a reset here could otherwise change a tag that
+  // it is reading just before it learns of the reset.
+  localparam logic [2:0] TAG_RST_N = 3'b111;
+
+  function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(input logic [FIFO_PTR_W-1:0] gray);
+    logic [FIFO_PTR_W-1:0] bin;
+    bin[FIFO_PTR_W-1] = gray[FIFO_PTR_W-1];
+    for (int bit_index = FIFO_PTR_W - 2; bit_index >= 0; bit_index--) begin
+      bin[bit_index] = bin[bit_index+1] ^ gray[bit_index];
+    end
+    return bin;
+  endfunction
+
+  function automatic logic [FIFO_PTR_W-1:0] bin_to_gray(input logic [FIFO_PTR_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  typedef enum int unsigned {
+    MISMATCH_LINK,
+    MISMATCH_RD_SYNC,
+    MISMATCH_WR_PTR,
+    MISMATCH_END_COUNT,
+    MISMATCH_REMAIN,
+    MISMATCH_CHAIN,
+    MISMATCH_ADMIT,
+    MISMATCH_TAG,
+    MISMATCH_OVERFLOW,
+    MISMATCH_DROP_COUNT,
+    MISMATCHES
+  } mismatch_e;
+
+  logic      [  MISMATCHES-1:0] mismatch;
+
+  logic                         link_up;
+  logic      [  FIFO_PTR_W-1:0] rd_ptr_seen_gray;
+  logic      [  FIFO_PTR_W-1:0] rd_ptr_seen_bin;
+
+  logic      [  FIFO_PTR_W-1:0] wr_ptr_gray_q;
+  logic      [  FIFO_PTR_W-1:0] wr_ptr_bin;
+  logic      [  FIFO_PTR_W-1:0] end_count_gray_q;
+  logic      [ BLOCK_LEN_W-1:0] remain_q;
+  logic      [ BLOCK_LEN_W-1:0] remain_d;
+  logic                         chain_q;
+  logic                         chain_d;
+  logic                         overflow_q;
+  logic      [DROP_COUNT_W-1:0] drop_count_q;
+
+  logic      [  FIFO_PTR_W-1:0] used_s0;
+  logic      [    FIFO_PTR_W:0] need_s0;
+  logic                         room_s0;
+  logic                         in_block_s0;
+  logic                         eligible_s0;
+  logic                         start_s0;
+  logic                         drop_s0;
+  logic                         admit_s0;
+  logic                         last_s0;
+  fifo_tag_t                    tag_s0;
+
+  logic                         admit_s1;
+  fifo_tag_t                    tag_s1;
+  logic      [      BEAT_W-1:0] beat_s1;
+
+  fifo_tag_t [  FIFO_DEPTH-1:0] tag_q;
+
+  // Reset handshake with the read side
+  elb_fifo_link u_link (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .peer_reset_req(rd_wr_reset_req),
+      .peer_reset_ack(rd_wr_reset_ack),
+      .reset_req     (wr_rd_reset_req),
+      .reset_ack     (wr_rd_reset_ack),
+      .link_up       (link_up),
+      .mismatch      (mismatch[MISMATCH_LINK])
+  );
+
+  // Read pointer as seen here
+  elb_ptr_sync #(
+      .WIDTH (FIFO_PTR_W),
+      .RETIME(1'b1)
+  ) u_rd_ptr_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(rd_wr_ptr_gray),
+      .sync_out(rd_ptr_seen_gray),
+      .mismatch(mismatch[MISMATCH_RD_SYNC])
+  );
+
+  assign rd_ptr_seen_bin = gray_to_bin(rd_ptr_seen_gray);
+  assign wr_ptr_bin = gray_to_bin(wr_ptr_gray_q);
+
+  // Room check, counting the beat in the admission register
+  assign used_s0 = wr_ptr_bin + FIFO_PTR_W'(admit_s1) - rd_ptr_seen_bin;
+  assign need_s0 = {1'b0, used_s0} + (FIFO_PTR_W + 1)'(align_block_len);
+  assign room_s0 = need_s0 <= ROOM_MAX;
+
+  // Admission
+  assign in_block_s0 = remain_q != '0;
+  assign eligible_s0 = link_up && align_beat_locked && align_beat_block_start && !in_block_s0
+                    && (align_beat_frame_start || chain_q);
+  assign start_s0 = eligible_s0 && room_s0;
+  assign drop_s0 = eligible_s0 && !room_s0;
+  assign admit_s0 = link_up && (start_s0 || in_block_s0);
+  assign last_s0 = in_block_s0 ? (remain_q == ONE_BEAT) : (align_block_len == ONE_BEAT);
+  assign tag_s0 = '{block_start: start_s0, block_end: admit_s0 && last_s0};
+
+  always_comb begin
+    if (!link_up) begin
+      remain_d = '0;
+    end else if (start_s0) begin
+      remain_d = align_block_len - ONE_BEAT;
+    end else if (in_block_s0) begin
+      remain_d = remain_q - ONE_BEAT;
+    end else begin
+      remain_d = '0;
+    end
+  end
+
+  // A dropped block, a block start inside a block and loss of lock all break the chain
+  always_comb begin
+    if (!link_up || !align_beat_locked) begin
+      chain_d = 1'b0;
+    end else if (align_beat_block_start) begin
+      chain_d = start_s0;
+    end else begin
+      chain_d = chain_q;
+    end
+  end
+
+  elb_tmr_reg #(
+      .WIDTH(BLOCK_LEN_W)
+  ) u_remain (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (remain_d),
+      .q       (remain_q),
+      .mismatch(mismatch[MISMATCH_REMAIN])
+  );
+
+  elb_tmr_reg #(
+      .WIDTH(1)
+  ) u_chain (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (chain_d),
+      .q       (chain_q),
+      .mismatch(mismatch[MISMATCH_CHAIN])
+  );
+
+  // Admission register
+  elb_tmr_reg #(
+      .WIDTH(1)
+  ) u_admit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (admit_s0),
+      .q       (admit_s1),
+      .mismatch(mismatch[MISMATCH_ADMIT])
+  );
+
+  elb_tmr_reg #(
+      .WIDTH($bits(fifo_tag_t))
+  ) u_tag_s1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (admit_s0),
+      .d       (tag_s0),
+      .q       (tag_s1),
+      .mismatch(mismatch[MISMATCH_TAG])
+  );
+
+  always_ff @(posedge clk) begin
+    if (admit_s0) begin
+      beat_s1 <= corr_fifo_beat;
+    end
+  end
+
+  // Write pointer and completed blocks, cleared while the link is down
+  elb_tmr_reg #(
+      .WIDTH(FIFO_PTR_W)
+  ) u_wr_ptr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (admit_s1 || !link_up),
+      .d       (link_up ? bin_to_gray(wr_ptr_bin + FIFO_PTR_W'(1)) : '0),
+      .q       (wr_ptr_gray_q),
+      .mismatch(mismatch[MISMATCH_WR_PTR])
+  );
+
+  elb_tmr_reg #(
+      .WIDTH(FIFO_PTR_W)
+  ) u_end_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  ((admit_s1 && tag_s1.block_end) || !link_up),
+      .d       (link_up ? bin_to_gray(gray_to_bin(end_count_gray_q) + FIFO_PTR_W'(1)) : '0),
+      .q       (end_count_gray_q),
+      .mismatch(mismatch[MISMATCH_END_COUNT])
+  );
+
+  // Entry tags. Their mismatch is left open because copies without reset disagree until
+  // every entry has been written once; the copies still repair each other from the vote.
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : gen_tag
+    elb_tmr_reg #(
+        .WIDTH($bits(fifo_tag_t))
+    ) u_tag (
+        .clk     (clk),
+        .rst_n   (TAG_RST_N),
+        .enable  (admit_s1 && (wr_ptr_bin[FIFO_ADDR_W-1:0] == FIFO_ADDR_W'(entry))),
+        .d       (tag_s1),
+        .q       (tag_q[entry]),
+        .mismatch()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Overflow event and drop counter
+  elb_tmr_reg #(
+      .WIDTH(1)
+  ) u_overflow (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (drop_s0),
+      .q       (overflow_q),
+      .mismatch(mismatch[MISMATCH_OVERFLOW])
+  );
+
+  elb_tmr_reg #(
+      .WIDTH(DROP_COUNT_W)
+  ) u_drop_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (drop_s0 && (drop_count_q != '1)),
+      .d       (drop_count_q + DROP_COUNT_W'(1)),
+      .q       (drop_count_q),
+      .mismatch(mismatch[MISMATCH_DROP_COUNT])
+  );
+
+  assign wr_ram_en = admit_s1;
+  assign wr_ram_addr = wr_ptr_bin[FIFO_ADDR_W-1:0];
+  assign wr_ram_data = beat_s1;
+  assign wr_rd_tags = tag_q;
+  assign wr_rd_ptr_gray = wr_ptr_gray_q;
+  assign wr_rd_end_count_gray = end_count_gray_q;
+  assign wr_link_up = link_up;
+  assign wr_overflow_pulse = overflow_q;
+  assign wr_drop_count = drop_count_q;
+  assign wr_tmr_mismatch = |mismatch;
+
+endmodule
