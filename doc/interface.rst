@@ -166,7 +166,7 @@ Gain and offset (both variants)
   * p = x · g_dp, exact, 15 fraction bits
   * v_full = p - o_k · 2^6, exact, 15 fraction bits
   * v = (v_full + 2^10) >>> 11, 4 fraction bits, not saturated
-    (|v| < 2^16)
+    (``|v| < 2^16``)
 
   GO output: y = sat16(v), where sat16 clamps to -32768 and 32767.
 
@@ -181,9 +181,9 @@ Skew (GOS only)
     beat
   * y[j] = sat16(v[j] + c[j])
 
-  K = 13 (27 taps) and F = 12. The taps H_m are listed in the generated page
-  *Skew differentiator table* (``doc/diff_table.rst``), which also gives the
-  widths that hold every intermediate value. The
+  K = 13 (27 taps) and F = 12, and the taps H_m are given in
+  `Differentiator table`_ with the widths that hold every intermediate value.
+  The
   samples v[j+m] of the next beat and v[j-m] of the previous beat enter with
   the coefficients of those beats, so when a coefficient changes between beats
   b and b+1, lane 15 of beat b sees v values of beat b+1 corrected with the new
@@ -194,6 +194,11 @@ Skew (GOS only)
 
 Over-range and frame-sync flags travel with their beat and do not change the
 arithmetic. An over-range sample is corrected like any other.
+
+Differentiator table
+~~~~~~~~~~~~~~~~~~~~
+
+.. include:: diff_table.rst
 
 Latency
 -------
@@ -260,9 +265,12 @@ first locked frame. A beat is "locked" when the state after it is LOCKED,
 which includes the beat that declares lock and excludes the beat that loses
 it. The frame alarm is raised only for a moved or missing pulse in LOCKED.
 
-A write to ``FRAME_CFG`` in SEARCH or CONFIRM returns the aligner to SEARCH
-after the beat on which the write lands. A write while LOCKED keeps lock until
-the next block boundary, and that boundary beat is not locked: the state
+A ``FRAME_CFG`` write acts on the first beat that reaches the aligner after
+the store has been written, which is the beat it lands on. A write in SEARCH
+or CONFIRM returns the aligner to SEARCH after that beat, so a write that
+lands on the beat that would have declared lock leaves that beat unlocked. A write while LOCKED keeps lock until
+the next block boundary after the beat it lands on, and that boundary beat is
+not locked: the state
 becomes SEARCH there, any pulse on that beat is ignored, and no alarm is
 raised. A moved or missing pulse before that boundary is handled as above and
 cancels the pending drop. L and M are latched only when an anchor is taken, so
@@ -286,6 +294,12 @@ write side decides which beats enter it, one block at a time.
   eligible. Writing resumes at the next frame start.
 * An admitted block is always written to its full length, even if lock is lost
   during it. Only whole blocks ever enter the FIFO.
+* A block start that arrives while an admitted block is still being written
+  (possible only when lock is lost and regained within one block) is not
+  eligible and is not counted as a drop. The blocks after it in that frame are
+  not eligible either, and writing resumes at the next frame start.
+* ``DROP_COUNT`` counts only blocks refused for lack of room. Beats that are
+  not written because a domain is in reset are not counted.
 
 The synchronized read pointer lags by a few converter cycles. Because L is at
 most 32, which is the FIFO depth minus the fill level, a block of any legal
@@ -302,7 +316,9 @@ a gap, because the system clock is faster than the converter clock.
 If a released block's next beat has not arrived in the FIFO when the output
 needs it, that is an underflow: ``axis_tvalid`` stays low until the beat
 arrives, and the underflow alarm is raised. With the release rule above and
-the stated clocks this does not happen in normal operation.
+the stated clocks this does not happen in normal operation. It happens when
+``adc_clk`` stops or slows down inside a released block, and the testbench
+provokes it that way.
 
 Stream
 ------
@@ -324,8 +340,10 @@ Register map
 ------------
 
 Addresses are byte addresses of 32-bit registers, and ``paddr[1:0]`` is
-ignored. ``pprot`` is accepted and ignored. A write with ``pstrb`` all zero
-changes nothing and completes normally.
+ignored. ``pprot`` is accepted and ignored. A write with ``pstrb`` all zero to a
+writable register changes nothing, restarts nothing and completes normally.
+A write-one-to-clear register clears the bits that are set in ``pwdata`` and
+whose byte strobe is set.
 
 System registers complete in the first cycle of the access phase, with no wait
 state. Converter registers are carried to the converter domain by the register
@@ -449,8 +467,11 @@ The access returns ``pslverr`` with no change anywhere in these cases:
   addresses too)
 * a write to a read-only register
 * a merged value outside its clamp or legal range
-* a converter-side access while the converter domain is in reset, or that the
-  converter domain enters reset during
+* a converter-side access that starts while the converter domain is in reset
+  or before it has linked up again after a reset
+* a converter-side access during which the converter domain enters reset,
+  when the converter side had not yet answered. If it had answered, the access
+  may complete either way, and a write that landed is then undone by the reset
 
 Note that a ``FRAME_CFG`` write restarts frame alignment as described under
 `Framing`_, even when it writes the value already there.
@@ -517,7 +538,8 @@ Status word
      - 0
 
 The frame lock and over-range fields come from the latest status copy, so
-they lag the converter domain by a few cycles of each clock.
+they lag the converter domain by a few cycles of each clock. While the
+converter domain is in reset they keep the last copy received.
 
 Resets
 ------
@@ -541,6 +563,11 @@ Resets
        is back
      - system registers return to their reset values, the FIFO is empty,
        ``axis_tvalid`` is low, and no APB transfer completes
+
+After a converter reset, the aligner acts on every beat that reaches it once
+its reset has ended. A frame pulse presented within 16 beats of the rising
+edge of ``adc_rst_n`` may or may not be seen, because the datapath holds beats
+sampled before the reset ended.
 
 The two FIFO sides restart together. Each side, while or after it was in
 reset, waits until the other side has acknowledged that its own pointers are

@@ -1,0 +1,57 @@
+# Elbeuf-TIADC
+
+Background calibration engine for a four-way time-interleaved 12-bit,
+1.28 GS/s converter, in SystemVerilog for IHP SG13G2. It takes 16 samples per
+converter clock, corrects offset and gain per sub-converter (and sampling skew
+in the GOS variant), and delivers framed 256-bit AXI4-Stream beats with APB4
+control. Coefficients, configuration and all control state are triplicated.
+
+```
+             adc_clk (80 MHz)                                  |  sys_clk (96 MHz)
+                                                               |
+ adc_sample ──► ingress ──► gain/offset ──► skew (GOS) ──► FIFO write ══► 64 x 256 RAM ══► FIFO read ──► AXI4-Stream
+ adc_frame_sync ───────────────────────────► frame aligner ──┘  |                          │
+                              ▲                                 |                          └──► status, alarm_irq
+                        TMR store ◄──── register bridge ◄═══════╪═══ APB4 slave, alarms ◄──── APB4
+                                          status mailbox ═══════╪══► 
+```
+
+## Features
+
+- Offset and gain correction on 16 lanes: 12 x 16 product, rounding and
+  saturation to 12.4, pipelined for 80 MHz.
+- GOS only: skew correction with a 27-tap antisymmetric differentiator whose
+  taps have at most three signed powers of two, across beat boundaries.
+- Frame alignment with a coarse anchor and lock after four agreeing pulses,
+  blocks of 1 to 32 beats aligned to the frame, whole-block drops on overflow.
+- 64 x 256 clock-crossing FIFO with Gray pointers in TMR, release at a fill
+  level of 16, two-entry output buffer, and a reset handshake so that each
+  domain can be reset alone.
+- APB4 registers with wait states for converter-side words, byte strobes,
+  range checks, sticky alarms with a mask, and a 32-bit status word.
+- Every control register in three copies, each with its own reset
+  synchronizer.
+
+Not in this release: the LMS estimator, the health monitor and the scrubber.
+The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | design, one module per file, file lists `elb_tiadc_gos.f` and `elb_tiadc_go.f`, bound checkers in `rtl/checkers/` |
+| `dv/` | testbench, reference model, tests and test lists, Python models |
+| `doc/` | specification (`interface.rst`), design review, verification plan, known issues |
+| `syn/` | timing constraints and synthesis settings |
+| `sw/` | C register header |
+| `tools/` | everything specific to the synthesis, layout, simulation and equivalence tools, with their versions |
+
+## Use
+
+The test command is `make ci`, which runs `make lint`, `make test` and
+`make elab`. `make synth` synthesizes both variants. `tools/README.rst` names
+the tool behind each step.
+
+## Measured results
+
+Results are filled in from the make targets that measure them.
