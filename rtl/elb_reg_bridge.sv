@@ -1,0 +1,357 @@
+// Converter end of the register bridge and of the status mailbox
+//
+// The system end holds one APB access in payload flops and raises a request. We see the
+// request through the synchronizers, perform the access in a single cycle against the voted
+// store (merge the strobes, check the merged value, write or read), and answer with an
+// acknowledge that echoes the request tag. A link handshake with the system end restarts
+// the bridge after a reset of either side. The mailbox repeatedly copies the converter
+// status and one toggle per event to the system side with its own request and acknowledge.
+module elb_reg_bridge
+  import elb_pkg::*;
+(
+    input  logic                                              clk,
+    input  logic         [             2:0]                   rst_n,
+    input  logic                                              sys_conv_request,
+    input  logic                                              sys_conv_tag,
+    input  logic                                              sys_conv_write,
+    input  logic         [  APB_ADDR_W-1:2]                   sys_conv_addr,
+    input  logic         [  APB_DATA_W-1:0]                   sys_conv_wdata,
+    input  logic         [APB_DATA_W/8-1:0]                   sys_conv_strobe,
+    input  logic                                              sys_conv_link_request,
+    output logic                                              conv_sys_ack,
+    output logic                                              conv_sys_ack_tag,
+    output logic         [  APB_DATA_W-1:0]                   conv_sys_rdata,
+    output logic                                              conv_sys_error,
+    output logic                                              conv_sys_link_ack,
+    output logic                                              conv_sys_down,
+    output logic                                              conv_sys_mailbox_request,
+    output conv_status_t                                      conv_sys_mailbox_status,
+    output logic         [      EVENTS-1:0]                   conv_sys_mailbox_toggle,
+    output logic                                              conv_sys_mailbox_fresh,
+    input  logic                                              sys_conv_mailbox_ack,
+    input  logic         [ STORE_WORDS-1:0][STORE_DATA_W-1:0] store_bridge_word,
+    output logic                                              bridge_store_valid,
+    output logic         [STORE_ADDR_W-1:0]                   bridge_store_index,
+    output logic         [STORE_DATA_W-1:0]                   bridge_store_data,
+    input  logic                                              store_bridge_grant,
+    input  logic         [     SUBADCS-1:0]                   ingress_bridge_over_range,
+    output logic                                              bridge_ingress_clear_valid,
+    output logic         [     SUBADCS-1:0]                   bridge_ingress_clear_mask,
+    input  frame_state_e                                      align_bridge_frame_state,
+    input  logic         [  APB_DATA_W-1:0]                   align_bridge_frame_status,
+    input  logic         [  APB_DATA_W-1:0]                   fifo_bridge_drop_count,
+    input  logic         [      EVENTS-1:0]                   conv_bridge_event,
+    output logic                                              bridge_tmr_mismatch
+);
+
+  localparam int unsigned STROBES = APB_DATA_W / 8;
+  localparam int unsigned WORD_ADDR_W = APB_ADDR_W - 2;
+
+  typedef logic [WORD_ADDR_W-1:0] word_addr_t;
+
+  typedef enum logic [1:0] {
+    LINK_RESET = 2'd0,
+    LINK_DRAIN = 2'd1,
+    LINK_ACK   = 2'd2,
+    LINK_UP    = 2'd3
+  } link_state_e;
+
+  typedef enum logic [1:0] {
+    MAILBOX_IDLE    = 2'd0,
+    MAILBOX_REQUEST = 2'd1,
+    MAILBOX_RELEASE = 2'd2
+  } mailbox_state_e;
+
+  // Crossing flags are fields of their own, so they leave a flop and not a decoder
+  typedef struct packed {
+    link_state_e link;
+    logic        down;
+    logic        link_ack;
+    logic        ack;
+    logic        ack_tag;
+    logic        error;
+  } bridge_control_t;
+
+  typedef struct packed {
+    mailbox_state_e    state;
+    logic              request;
+    logic              fresh;
+    logic [EVENTS-1:0] pending;
+    logic [EVENTS-1:0] toggle;
+  } mailbox_control_t;
+
+  typedef struct packed {
+    logic request;
+    logic link_request;
+    logic mailbox_ack;
+  } sys_flags_t;
+
+  localparam bridge_control_t BRIDGE_RESET = '{
+      link: LINK_RESET,
+      down: 1'b1,
+      link_ack: 1'b0,
+      ack: 1'b0,
+      ack_tag: 1'b0,
+      error: 1'b0
+  };
+
+  localparam mailbox_control_t MAILBOX_RESET = '{
+      state: MAILBOX_IDLE,
+      request: 1'b0,
+      fresh: 1'b1,
+      pending: '0,
+      toggle: '0
+  };
+
+  function automatic word_kind_e kind_of(input logic [STORE_ADDR_W-1:0] index);
+    if (index < STORE_ADDR_W'(WORD_OFFSET)) return KIND_GAIN;
+    else if (index < STORE_ADDR_W'(WORD_SKEW)) return KIND_OFFSET;
+    else if (index < STORE_ADDR_W'(WORD_SNAP_GAIN)) return KIND_SKEW;
+    else if (index < STORE_ADDR_W'(WORD_SNAP_OFFSET)) return KIND_GAIN;
+    else if (index < STORE_ADDR_W'(WORD_SNAP_SKEW)) return KIND_OFFSET;
+    else if (index < STORE_ADDR_W'(WORD_FRAME_CFG)) return KIND_SKEW;
+    else return KIND_CONFIG;
+  endfunction
+
+  // Legal range of a merged word, in the form a read returns
+  function automatic logic word_legal(input word_kind_e kind, input logic [STORE_DATA_W-1:0] value);
+    logic [BLOCK_LEN_W-1:0] block_len;
+    logic [BLOCKS_W-1:0] blocks;
+    block_len = value[FRAME_CFG_LEN_LSB+:BLOCK_LEN_W];
+    blocks    = value[FRAME_CFG_BLOCKS_LSB+:BLOCKS_W];
+    case (kind)
+      KIND_GAIN: return value >= STORE_DATA_W'(GAIN_MIN) && value <= STORE_DATA_W'(GAIN_MAX);
+      KIND_OFFSET: return $signed(value) >= OFFSET_MIN && $signed(value) <= OFFSET_MAX;
+      KIND_SKEW: return $signed(value) >= SKEW_MIN && $signed(value) <= SKEW_MAX;
+      default:
+      return block_len >= BLOCK_LEN_W'(1) && block_len <= BLOCK_LEN_W'(BLOCK_LEN_MAX)
+          && blocks != '0;
+    endcase
+  endfunction
+
+  bridge_control_t                     bridge_d;
+  bridge_control_t                     bridge_q;
+  mailbox_control_t                    mailbox_d;
+  mailbox_control_t                    mailbox_q;
+  sys_flags_t                          sys_seen;
+  logic                                sys_mismatch;
+  logic                                bridge_mismatch;
+  logic                                mailbox_mismatch;
+  logic                                start;
+  logic                                respond;
+  logic                                respond_error;
+  logic             [  APB_DATA_W-1:0] read_data;
+  logic             [  APB_DATA_W-1:0] response_data_q;
+  logic             [STORE_ADDR_W-1:0] store_index;
+  logic                                store_target;
+  logic             [STORE_DATA_W-1:0] store_current;
+  logic             [STORE_DATA_W-1:0] strobe_mask;
+  logic             [STORE_DATA_W-1:0] merged;
+  logic                                merged_legal;
+  word_addr_t                          word_addr;
+  logic                                mailbox_load;
+  logic             [      EVENTS-1:0] mailbox_flip;
+  conv_status_t                        status_now;
+  conv_status_t                        mailbox_status_q;
+  logic             [      EVENTS-1:0] mailbox_toggle_q;
+  logic                                mailbox_fresh_q;
+
+  // System flags
+  elb_ptr_sync #(
+      .WIDTH ($bits(sys_flags_t)),
+      .RETIME(1'b0)
+  ) u_sys_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in({sys_conv_request, sys_conv_link_request, sys_conv_mailbox_ack}),
+      .sync_out(sys_seen),
+      .mismatch(sys_mismatch)
+  );
+
+  // Access decode
+  // The address, data and strobes are stable from before the request rises until it has
+  // dropped again, so they are read directly and qualified by the synchronized request. The
+  // tag is read the same way but only echoed: a system reset may clear it under a request
+  // that we still see, and the system end then ignores our answer.
+  assign word_addr    = sys_conv_addr;
+  assign store_index  = STORE_ADDR_W'(word_addr - REG_CONV_BASE[APB_ADDR_W-1:2]);
+  assign store_target = word_addr < REG_OVR_CAPTURE[APB_ADDR_W-1:2];
+
+  always_comb begin
+    store_current = '0;
+    for (int unsigned word = 0; word < STORE_WORDS; word++) begin
+      if (store_index == STORE_ADDR_W'(word)) store_current = store_bridge_word[word];
+    end
+  end
+
+  for (genvar lane = 0; lane < STROBES; lane++) begin : gen_strobe
+    assign strobe_mask[8*lane+:8] = {8{sys_conv_strobe[lane]}};
+  end
+
+  assign merged       = (store_current & ~strobe_mask) | (sys_conv_wdata & strobe_mask);
+  assign merged_legal = word_legal(kind_of(store_index), merged);
+
+  always_comb begin
+    case (word_addr)
+      REG_FRAME_STATUS[APB_ADDR_W-1:2]: read_data = align_bridge_frame_status;
+      REG_DROP_COUNT[APB_ADDR_W-1:2]: read_data = fifo_bridge_drop_count;
+      default: read_data = APB_DATA_W'(ingress_bridge_over_range);
+    endcase
+    if (store_target) read_data = store_current;
+  end
+
+  // Single-cycle access
+  assign start = bridge_q.link == LINK_UP && sys_seen.request && !bridge_q.ack;
+
+  always_comb begin
+    bridge_store_valid         = 1'b0;
+    bridge_ingress_clear_valid = 1'b0;
+    respond                    = 1'b0;
+    respond_error              = 1'b0;
+    if (start) begin
+      if (!sys_conv_write) begin
+        respond = 1'b1;
+      end else if (!store_target) begin
+        bridge_ingress_clear_valid = 1'b1;
+        respond                    = 1'b1;
+      end else if (sys_conv_strobe == '0) begin
+        respond = 1'b1;
+      end else if (!merged_legal) begin
+        respond       = 1'b1;
+        respond_error = 1'b1;
+      end else begin
+        // A write that loses arbitration is offered again on the next cycle
+        bridge_store_valid = 1'b1;
+        respond            = store_bridge_grant;
+      end
+    end
+  end
+
+  assign bridge_store_index        = store_index;
+  assign bridge_store_data         = merged;
+  assign bridge_ingress_clear_mask = sys_conv_wdata[SUBADCS-1:0] & {SUBADCS{sys_conv_strobe[0]}};
+
+  // Bridge control
+  always_comb begin
+    bridge_d = bridge_q;
+
+    if (respond) begin
+      bridge_d.ack     = 1'b1;
+      bridge_d.ack_tag = sys_conv_tag;
+      bridge_d.error   = respond_error;
+    end else if (bridge_q.ack && !sys_seen.request) begin
+      bridge_d.ack = 1'b0;
+    end
+
+    case (bridge_q.link)
+      LINK_RESET, LINK_DRAIN: begin
+        if (sys_seen.link_request && !sys_seen.request && !bridge_q.ack) bridge_d.link = LINK_ACK;
+      end
+      LINK_ACK: begin
+        if (!sys_seen.link_request) bridge_d.link = LINK_UP;
+      end
+      default: begin
+        if (sys_seen.link_request) bridge_d.link = LINK_DRAIN;
+      end
+    endcase
+
+    bridge_d.down     = bridge_d.link == LINK_RESET;
+    bridge_d.link_ack = bridge_d.link == LINK_ACK;
+  end
+
+  elb_tmr_reg #(
+      .WIDTH      ($bits(bridge_control_t)),
+      .RESET_VALUE(BRIDGE_RESET)
+  ) u_bridge_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (bridge_d),
+      .q       (bridge_q),
+      .mismatch(bridge_mismatch)
+  );
+
+  // Read data is only looked at while the acknowledge is high
+  always_ff @(posedge clk or negedge rst_n[0]) begin
+    if (!rst_n[0]) begin
+      response_data_q <= '0;
+    end else if (respond) begin
+      response_data_q <= read_data;
+    end
+  end
+
+  assign conv_sys_ack = bridge_q.ack;
+  assign conv_sys_ack_tag = bridge_q.ack_tag;
+  assign conv_sys_error = bridge_q.error;
+  assign conv_sys_rdata = response_data_q;
+  assign conv_sys_link_ack = bridge_q.link_ack;
+  assign conv_sys_down = bridge_q.down;
+
+  // Mailbox control
+  // A new copy waits for the link to leave its reset state. By then the system side has
+  // seen our reset and has stopped looking at any copy from before it.
+  assign status_now = '{
+          over_range: ingress_bridge_over_range,
+          frame_state: align_bridge_frame_state
+      };
+  assign mailbox_load = mailbox_q.state == MAILBOX_IDLE && bridge_q.link != LINK_RESET
+                     && !sys_seen.mailbox_ack;
+  assign mailbox_flip = mailbox_q.pending | conv_bridge_event;
+
+  always_comb begin
+    mailbox_d         = mailbox_q;
+    mailbox_d.pending = mailbox_flip;
+
+    case (mailbox_q.state)
+      MAILBOX_IDLE: begin
+        if (mailbox_load) begin
+          mailbox_d.toggle  = mailbox_q.toggle ^ mailbox_flip;
+          mailbox_d.pending = '0;
+          mailbox_d.request = 1'b1;
+          mailbox_d.state   = MAILBOX_REQUEST;
+        end
+      end
+      MAILBOX_REQUEST: begin
+        if (sys_seen.mailbox_ack) begin
+          mailbox_d.request = 1'b0;
+          mailbox_d.fresh   = 1'b0;
+          mailbox_d.state   = MAILBOX_RELEASE;
+        end
+      end
+      default: begin
+        if (!sys_seen.mailbox_ack) mailbox_d.state = MAILBOX_IDLE;
+      end
+    endcase
+  end
+
+  elb_tmr_reg #(
+      .WIDTH      ($bits(mailbox_control_t)),
+      .RESET_VALUE(MAILBOX_RESET)
+  ) u_mailbox_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (mailbox_d),
+      .q       (mailbox_q),
+      .mismatch(mailbox_mismatch)
+  );
+
+  // Mailbox copy
+  // These flops hold data and have no reset on purpose: a converter reset must not change a
+  // copy that the system side may be sampling. A copy is always loaded before it is sent.
+  always_ff @(posedge clk) begin
+    if (mailbox_load) begin
+      mailbox_status_q <= status_now;
+      mailbox_toggle_q <= mailbox_d.toggle;
+      mailbox_fresh_q  <= mailbox_q.fresh;
+    end
+  end
+
+  assign conv_sys_mailbox_request = mailbox_q.request;
+  assign conv_sys_mailbox_status = mailbox_status_q;
+  assign conv_sys_mailbox_toggle = mailbox_toggle_q;
+  assign conv_sys_mailbox_fresh = mailbox_fresh_q;
+
+  assign bridge_tmr_mismatch = sys_mismatch || bridge_mismatch || mailbox_mismatch;
+
+endmodule
