@@ -36,19 +36,6 @@ module elb_fifo_rd
   localparam logic [FIFO_PTR_W-1:0] FILL_LEVEL = FIFO_PTR_W'(FIFO_FILL_LEVEL);
   localparam int unsigned OCCUPANCY_W = 2;
 
-  function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(input logic [FIFO_PTR_W-1:0] gray);
-    logic [FIFO_PTR_W-1:0] bin;
-    bin[FIFO_PTR_W-1] = gray[FIFO_PTR_W-1];
-    for (int bit_index = FIFO_PTR_W - 2; bit_index >= 0; bit_index--) begin
-      bin[bit_index] = bin[bit_index+1] ^ gray[bit_index];
-    end
-    return bin;
-  endfunction
-
-  function automatic logic [FIFO_PTR_W-1:0] bin_to_gray(input logic [FIFO_PTR_W-1:0] bin);
-    return bin ^ (bin >> 1);
-  endfunction
-
   // Control part of a buffer entry or of the read in flight
   typedef struct packed {
     logic      valid;

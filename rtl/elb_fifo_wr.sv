@@ -7,9 +7,7 @@
 // until the next frame start.
 module elb_fifo_wr
   import elb_pkg::*;
-#(
-    parameter int unsigned DROP_COUNT_W = 16
-) (
+(
     input  logic                         clk,
     input  logic      [             2:0] rst_n,
     input  out_beat_t                    corr_fifo_beat,
@@ -41,19 +39,6 @@ module elb_fifo_wr
   // them from the other clock domain, and a reset here could otherwise change a tag that
   // it is reading just before it learns of the reset.
   localparam logic [2:0] TAG_RST_N = 3'b111;
-
-  function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(input logic [FIFO_PTR_W-1:0] gray);
-    logic [FIFO_PTR_W-1:0] bin;
-    bin[FIFO_PTR_W-1] = gray[FIFO_PTR_W-1];
-    for (int bit_index = FIFO_PTR_W - 2; bit_index >= 0; bit_index--) begin
-      bin[bit_index] = bin[bit_index+1] ^ gray[bit_index];
-    end
-    return bin;
-  endfunction
-
-  function automatic logic [FIFO_PTR_W-1:0] bin_to_gray(input logic [FIFO_PTR_W-1:0] bin);
-    return bin ^ (bin >> 1);
-  endfunction
 
   typedef enum int unsigned {
     MISMATCH_LINK,

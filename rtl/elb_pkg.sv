@@ -100,6 +100,21 @@ package elb_pkg;
     logic block_end;
   } fifo_tag_t;
 
+  function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(input logic [FIFO_PTR_W-1:0] gray);
+    logic [FIFO_PTR_W-1:0] bin;
+    bin[FIFO_PTR_W-1] = gray[FIFO_PTR_W-1];
+    for (int bit_index = FIFO_PTR_W - 2; bit_index >= 0; bit_index--) begin
+      bin[bit_index] = bin[bit_index+1] ^ gray[bit_index];
+    end
+    return bin;
+  endfunction
+
+  function automatic logic [FIFO_PTR_W-1:0] bin_to_gray(input logic [FIFO_PTR_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  localparam int unsigned DROP_COUNT_W = 16;
+
   // TMR store words
   localparam int unsigned STORE_ADDR_W = 6;
   localparam int unsigned STORE_DATA_W = 32;
