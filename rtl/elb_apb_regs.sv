@@ -20,7 +20,11 @@ module elb_apb_regs
     input  logic         [    APB_ADDR_W-1:0] apb_paddr,
     input  logic         [    APB_DATA_W-1:0] apb_pwdata,
     input  logic         [  APB_DATA_W/8-1:0] apb_pstrb,
+    // Protection attributes are accepted and ignored
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
     input  logic         [               2:0] apb_pprot,
+`pragma diagnostic pop
     output logic         [    APB_DATA_W-1:0] apb_prdata,
     output logic                              apb_pready,
     output logic                              apb_pslverr,
@@ -46,8 +50,7 @@ module elb_apb_regs
     input  logic                              fifo_regs_stream_active,
     input  logic                              fifo_regs_underflow,
     output logic                              alarm_irq,
-    output logic         [              31:0] status,
-    output logic                              regs_tmr_mismatch
+    output logic         [              31:0] status
 );
 
   localparam int unsigned WORD_ADDR_W = APB_ADDR_W - 2;
@@ -120,7 +123,6 @@ module elb_apb_regs
   endfunction
 
   logic                                run;
-  logic                                unused_pprot;
   logic                                access;
   word_addr_t                          word_addr;
   word_addr_t                          store_offset;
@@ -134,10 +136,8 @@ module elb_apb_regs
   logic                                bridge_start;
   logic             [  APB_DATA_W-1:0] local_rdata;
   conv_flags_t                         conv_seen;
-  logic                                conv_mismatch;
   bridge_control_t                     bridge_d;
   bridge_control_t                     bridge_q;
-  logic                                bridge_mismatch;
   logic                                link_ok;
   logic                                ack_match;
   logic                                payload_load;
@@ -151,24 +151,17 @@ module elb_apb_regs
   logic             [APB_DATA_W/8-1:0] payload_strobe_q;
   mailbox_control_t                    mailbox_d;
   mailbox_control_t                    mailbox_q;
-  logic                                mailbox_mismatch;
   logic                                mailbox_capture;
   logic             [      EVENTS-1:0] mailbox_event;
   logic             [      ALARMS-1:0] alarm_set;
   logic             [      ALARMS-1:0] alarm_clear;
   logic                                alarm_enable;
   logic             [      ALARMS-1:0] alarm_q;
-  logic                                alarm_mismatch;
   logic                                mask_write;
   logic             [      ALARMS-1:0] mask_q;
-  logic                                mask_mismatch;
-  logic                                irq_mismatch;
   logic             [    STATUS_W-1:0] status_d;
   logic             [    STATUS_W-1:0] status_q;
 
-
-  // Protection type is accepted and ignored
-  assign unused_pprot = ^apb_pprot;
 
   // No transfer completes while any reset copy holds
   assign run    = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
@@ -238,8 +231,7 @@ module elb_apb_regs
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in({conv_sys_ack, conv_sys_link_ack, conv_sys_down, conv_sys_mailbox_request}),
-      .sync_out(conv_seen),
-      .mismatch(conv_mismatch)
+      .sync_out(conv_seen)
   );
 
   // Bridge control
@@ -316,12 +308,11 @@ module elb_apb_regs
       .WIDTH      ($bits(bridge_control_t)),
       .RESET_VALUE(BRIDGE_RESET)
   ) u_bridge_control (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (bridge_d),
-      .q       (bridge_q),
-      .mismatch(bridge_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (bridge_d),
+      .q     (bridge_q)
   );
 
   // Bridge payload
@@ -375,12 +366,11 @@ module elb_apb_regs
       .WIDTH      ($bits(mailbox_control_t)),
       .RESET_VALUE(MAILBOX_RESET)
   ) u_mailbox_control (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (mailbox_d),
-      .q       (mailbox_q),
-      .mismatch(mailbox_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (mailbox_d),
+      .q     (mailbox_q)
   );
 
   assign sys_conv_mailbox_ack = mailbox_q.ack;
@@ -404,12 +394,11 @@ module elb_apb_regs
       .WIDTH      (ALARMS),
       .RESET_VALUE('0)
   ) u_alarm (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (alarm_enable),
-      .d       ((alarm_q & ~alarm_clear) | alarm_set),
-      .q       (alarm_q),
-      .mismatch(alarm_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(alarm_enable),
+      .d     ((alarm_q & ~alarm_clear) | alarm_set),
+      .q     (alarm_q)
   );
 
   assign mask_write = local_access && apb_pwrite && word_addr == word_of(
@@ -420,24 +409,22 @@ module elb_apb_regs
       .WIDTH      (ALARMS),
       .RESET_VALUE(ALARM_MASK_RESET[ALARMS-1:0])
   ) u_alarm_mask (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (mask_write),
-      .d       (apb_pwdata[ALARMS-1:0]),
-      .q       (mask_q),
-      .mismatch(mask_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(mask_write),
+      .d     (apb_pwdata[ALARMS-1:0]),
+      .q     (mask_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_alarm_irq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       ((alarm_q & mask_q) != '0),
-      .q       (alarm_irq),
-      .mismatch(irq_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     ((alarm_q & mask_q) != '0),
+      .q     (alarm_irq)
   );
 
   // Status word
@@ -475,11 +462,8 @@ module elb_apb_regs
     endcase
   end
 
-  assign apb_pready = local_access || (bridge_ready && run);
+  assign apb_pready  = local_access || (bridge_ready && run);
   assign apb_pslverr = local_access ? bad_access : bridge_error;
-  assign apb_prdata = local_access ? local_rdata : response_data_q;
-
-  assign regs_tmr_mismatch = conv_mismatch || bridge_mismatch || mailbox_mismatch
-                          || alarm_mismatch || mask_mismatch || irq_mismatch;
+  assign apb_prdata  = local_access ? local_rdata : response_data_q;
 
 endmodule

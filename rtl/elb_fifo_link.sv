@@ -12,8 +12,7 @@ module elb_fifo_link (
     input  logic       peer_reset_ack,
     output logic       reset_req,
     output logic       reset_ack,
-    output logic       link_up,
-    output logic       mismatch
+    output logic       link_up
 );
 
   typedef struct packed {
@@ -24,9 +23,6 @@ module elb_fifo_link (
   link_flags_t peer_seen;
   logic        req_q;
   logic        ack_q;
-  logic        peer_mismatch;
-  logic        req_mismatch;
-  logic        ack_mismatch;
 
   // Peer flags, one synchronizer per reset copy
   elb_ptr_sync #(
@@ -36,8 +32,7 @@ module elb_fifo_link (
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in({peer_reset_req, peer_reset_ack}),
-      .sync_out(peer_seen),
-      .mismatch(peer_mismatch)
+      .sync_out(peer_seen)
   );
 
   // Own request, set by reset
@@ -45,12 +40,11 @@ module elb_fifo_link (
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
   ) u_req (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (req_q && !peer_seen.ack),
-      .q       (req_q),
-      .mismatch(req_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (req_q && !peer_seen.ack),
+      .q     (req_q)
   );
 
   // Acknowledge of the peer request
@@ -58,17 +52,15 @@ module elb_fifo_link (
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_ack (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (peer_seen.req),
-      .q       (ack_q),
-      .mismatch(ack_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (peer_seen.req),
+      .q     (ack_q)
   );
 
   assign reset_req = req_q;
   assign reset_ack = ack_q;
   assign link_up   = !req_q && !ack_q && !peer_seen.req && !peer_seen.ack;
-  assign mismatch  = peer_mismatch || req_mismatch || ack_mismatch;
 
 endmodule

@@ -28,9 +28,7 @@ module elb_fifo_rd
     output logic                        axis_tlast,
     output logic      [ FIFO_PTR_W-1:0] rd_level,
     output logic                        rd_stream_active,
-    output logic                        rd_writer_ready,
-    output logic                        rd_underflow_pulse,
-    output logic                        rd_tmr_mismatch
+    output logic                        rd_underflow_pulse
 );
 
   localparam logic [FIFO_PTR_W-1:0] FILL_LEVEL = FIFO_PTR_W'(FIFO_FILL_LEVEL);
@@ -41,25 +39,6 @@ module elb_fifo_rd
     logic      valid;
     fifo_tag_t tag;
   } entry_ctrl_t;
-
-  typedef enum int unsigned {
-    MISMATCH_LINK,
-    MISMATCH_WR_SYNC,
-    MISMATCH_END_SYNC,
-    MISMATCH_RD_PTR,
-    MISMATCH_ENDS_READ,
-    MISMATCH_ACTIVE,
-    MISMATCH_PENDING_VALID,
-    MISMATCH_PENDING_TAG,
-    MISMATCH_HEAD,
-    MISMATCH_SPARE,
-    MISMATCH_OPEN,
-    MISMATCH_UNDERFLOW_SEEN,
-    MISMATCH_UNDERFLOW,
-    MISMATCHES
-  } mismatch_e;
-
-  logic        [ MISMATCHES-1:0] mismatch;
 
   logic                          link_up;
   logic        [ FIFO_PTR_W-1:0] wr_ptr_seen_gray;
@@ -109,8 +88,7 @@ module elb_fifo_rd
       .peer_reset_ack(wr_rd_reset_ack),
       .reset_req     (rd_wr_reset_req),
       .reset_ack     (rd_wr_reset_ack),
-      .link_up       (link_up),
-      .mismatch      (mismatch[MISMATCH_LINK])
+      .link_up       (link_up)
   );
 
   // Write side counters as seen here
@@ -121,8 +99,7 @@ module elb_fifo_rd
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(wr_rd_ptr_gray),
-      .sync_out(wr_ptr_seen_gray),
-      .mismatch(mismatch[MISMATCH_WR_SYNC])
+      .sync_out(wr_ptr_seen_gray)
   );
 
   elb_ptr_sync #(
@@ -132,8 +109,7 @@ module elb_fifo_rd
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(wr_rd_end_count_gray),
-      .sync_out(end_count_seen_gray),
-      .mismatch(mismatch[MISMATCH_END_SYNC])
+      .sync_out(end_count_seen_gray)
   );
 
   assign wr_ptr_seen_bin = gray_to_bin(wr_ptr_seen_gray);
@@ -167,58 +143,53 @@ module elb_fifo_rd
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_active (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (active_d),
-      .q       (active_q),
-      .mismatch(mismatch[MISMATCH_ACTIVE])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (active_d),
+      .q     (active_q)
   );
 
   // Read pointer and blocks read, cleared while the link is down
   elb_tmr_reg #(
       .WIDTH(FIFO_PTR_W)
   ) u_rd_ptr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (issue || !link_up),
-      .d       (link_up ? bin_to_gray(rd_ptr_bin + FIFO_PTR_W'(1)) : '0),
-      .q       (rd_ptr_gray_q),
-      .mismatch(mismatch[MISMATCH_RD_PTR])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(issue || !link_up),
+      .d     (link_up ? bin_to_gray(rd_ptr_bin + FIFO_PTR_W'(1)) : '0),
+      .q     (rd_ptr_gray_q)
   );
 
   elb_tmr_reg #(
       .WIDTH(FIFO_PTR_W)
   ) u_ends_read (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  ((issue && head_tag.block_end) || !link_up),
-      .d       (link_up ? bin_to_gray(gray_to_bin(ends_read_gray_q) + FIFO_PTR_W'(1)) : '0),
-      .q       (ends_read_gray_q),
-      .mismatch(mismatch[MISMATCH_ENDS_READ])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable((issue && head_tag.block_end) || !link_up),
+      .d     (link_up ? bin_to_gray(gray_to_bin(ends_read_gray_q) + FIFO_PTR_W'(1)) : '0),
+      .q     (ends_read_gray_q)
   );
 
   // Read in flight
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_pending_valid (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (issue),
-      .q       (pending_valid_q),
-      .mismatch(mismatch[MISMATCH_PENDING_VALID])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (issue),
+      .q     (pending_valid_q)
   );
 
   elb_tmr_reg #(
       .WIDTH($bits(fifo_tag_t))
   ) u_pending_tag (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (issue),
-      .d       (head_tag),
-      .q       (pending_tag_q),
-      .mismatch(mismatch[MISMATCH_PENDING_TAG])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(issue),
+      .d     (head_tag),
+      .q     (pending_tag_q)
   );
 
   // Output buffer. While the link is down the spare entry and the read in flight are
@@ -255,23 +226,21 @@ module elb_fifo_rd
   elb_tmr_reg #(
       .WIDTH($bits(entry_ctrl_t))
   ) u_head (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (head_d),
-      .q       (head_q),
-      .mismatch(mismatch[MISMATCH_HEAD])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (head_d),
+      .q     (head_q)
   );
 
   elb_tmr_reg #(
       .WIDTH($bits(entry_ctrl_t))
   ) u_spare (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (spare_d),
-      .q       (spare_q),
-      .mismatch(mismatch[MISMATCH_SPARE])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (spare_d),
+      .q     (spare_q)
   );
 
   always_ff @(posedge clk) begin
@@ -301,12 +270,11 @@ module elb_fifo_rd
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_open (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (open_d),
-      .q       (open_q),
-      .mismatch(mismatch[MISMATCH_OPEN])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (open_d),
+      .q     (open_q)
   );
 
   assign underflow_now = link_up && open_q && !head_q.valid;
@@ -314,23 +282,21 @@ module elb_fifo_rd
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_underflow_seen (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (underflow_now),
-      .q       (underflow_seen_q),
-      .mismatch(mismatch[MISMATCH_UNDERFLOW_SEEN])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (underflow_now),
+      .q     (underflow_seen_q)
   );
 
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_underflow (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (underflow_now && !underflow_seen_q),
-      .q       (underflow_q),
-      .mismatch(mismatch[MISMATCH_UNDERFLOW])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (underflow_now && !underflow_seen_q),
+      .q     (underflow_q)
   );
 
   assign rd_ram_en = issue;
@@ -342,8 +308,6 @@ module elb_fifo_rd
   assign axis_tlast = head_q.tag.block_end;
   assign rd_level = link_up ? level : '0;
   assign rd_stream_active = active_q;
-  assign rd_writer_ready = link_up;
   assign rd_underflow_pulse = underflow_q;
-  assign rd_tmr_mismatch = |mismatch;
 
 endmodule

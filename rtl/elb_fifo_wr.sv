@@ -26,10 +26,8 @@ module elb_fifo_wr
     input  logic      [  FIFO_PTR_W-1:0] rd_wr_ptr_gray,
     input  logic                         rd_wr_reset_req,
     input  logic                         rd_wr_reset_ack,
-    output logic                         wr_link_up,
     output logic                         wr_overflow_pulse,
-    output logic      [DROP_COUNT_W-1:0] wr_drop_count,
-    output logic                         wr_tmr_mismatch
+    output logic      [DROP_COUNT_W-1:0] wr_drop_count
 );
 
   localparam logic [FIFO_PTR_W:0] ROOM_MAX = (FIFO_PTR_W + 1)'(FIFO_DEPTH);
@@ -39,22 +37,6 @@ module elb_fifo_wr
   // them from the other clock domain, and a reset here could otherwise change a tag that
   // it is reading just before it learns of the reset.
   localparam logic [2:0] TAG_RST_N = 3'b111;
-
-  typedef enum int unsigned {
-    MISMATCH_LINK,
-    MISMATCH_RD_SYNC,
-    MISMATCH_WR_PTR,
-    MISMATCH_END_COUNT,
-    MISMATCH_REMAIN,
-    MISMATCH_CHAIN,
-    MISMATCH_ADMIT,
-    MISMATCH_TAG,
-    MISMATCH_OVERFLOW,
-    MISMATCH_DROP_COUNT,
-    MISMATCHES
-  } mismatch_e;
-
-  logic      [  MISMATCHES-1:0] mismatch;
 
   logic                         link_up;
   logic      [  FIFO_PTR_W-1:0] rd_ptr_seen_gray;
@@ -95,8 +77,7 @@ module elb_fifo_wr
       .peer_reset_ack(rd_wr_reset_ack),
       .reset_req     (wr_rd_reset_req),
       .reset_ack     (wr_rd_reset_ack),
-      .link_up       (link_up),
-      .mismatch      (mismatch[MISMATCH_LINK])
+      .link_up       (link_up)
   );
 
   // Read pointer as seen here
@@ -107,8 +88,7 @@ module elb_fifo_wr
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(rd_wr_ptr_gray),
-      .sync_out(rd_ptr_seen_gray),
-      .mismatch(mismatch[MISMATCH_RD_SYNC])
+      .sync_out(rd_ptr_seen_gray)
   );
 
   assign rd_ptr_seen_bin = gray_to_bin(rd_ptr_seen_gray);
@@ -155,46 +135,42 @@ module elb_fifo_wr
   elb_tmr_reg #(
       .WIDTH(BLOCK_LEN_W)
   ) u_remain (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (remain_d),
-      .q       (remain_q),
-      .mismatch(mismatch[MISMATCH_REMAIN])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (remain_d),
+      .q     (remain_q)
   );
 
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_chain (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (chain_d),
-      .q       (chain_q),
-      .mismatch(mismatch[MISMATCH_CHAIN])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (chain_d),
+      .q     (chain_q)
   );
 
   // Admission register
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_admit (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (admit_s0),
-      .q       (admit_s1),
-      .mismatch(mismatch[MISMATCH_ADMIT])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (admit_s0),
+      .q     (admit_s1)
   );
 
   elb_tmr_reg #(
       .WIDTH($bits(fifo_tag_t))
   ) u_tag_s1 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (admit_s0),
-      .d       (tag_s0),
-      .q       (tag_s1),
-      .mismatch(mismatch[MISMATCH_TAG])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(admit_s0),
+      .d     (tag_s0),
+      .q     (tag_s1)
   );
 
   always_ff @(posedge clk) begin
@@ -207,63 +183,55 @@ module elb_fifo_wr
   elb_tmr_reg #(
       .WIDTH(FIFO_PTR_W)
   ) u_wr_ptr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (admit_s1 || !link_up),
-      .d       (link_up ? bin_to_gray(wr_ptr_bin + FIFO_PTR_W'(1)) : '0),
-      .q       (wr_ptr_gray_q),
-      .mismatch(mismatch[MISMATCH_WR_PTR])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(admit_s1 || !link_up),
+      .d     (link_up ? bin_to_gray(wr_ptr_bin + FIFO_PTR_W'(1)) : '0),
+      .q     (wr_ptr_gray_q)
   );
 
   elb_tmr_reg #(
       .WIDTH(FIFO_PTR_W)
   ) u_end_count (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  ((admit_s1 && tag_s1.block_end) || !link_up),
-      .d       (link_up ? bin_to_gray(gray_to_bin(end_count_gray_q) + FIFO_PTR_W'(1)) : '0),
-      .q       (end_count_gray_q),
-      .mismatch(mismatch[MISMATCH_END_COUNT])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable((admit_s1 && tag_s1.block_end) || !link_up),
+      .d     (link_up ? bin_to_gray(gray_to_bin(end_count_gray_q) + FIFO_PTR_W'(1)) : '0),
+      .q     (end_count_gray_q)
   );
 
-  // Entry tags. Their mismatch is left open because copies without reset disagree until
-  // every entry has been written once; the copies still repair each other from the vote.
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Entry tags
   for (genvar entry = 0; entry < FIFO_DEPTH; entry++) begin : gen_tag
     elb_tmr_reg #(
         .WIDTH($bits(fifo_tag_t))
     ) u_tag (
-        .clk     (clk),
-        .rst_n   (TAG_RST_N),
-        .enable  (admit_s1 && (wr_ptr_bin[FIFO_ADDR_W-1:0] == FIFO_ADDR_W'(entry))),
-        .d       (tag_s1),
-        .q       (tag_q[entry]),
-        .mismatch()
+        .clk   (clk),
+        .rst_n (TAG_RST_N),
+        .enable(admit_s1 && (wr_ptr_bin[FIFO_ADDR_W-1:0] == FIFO_ADDR_W'(entry))),
+        .d     (tag_s1),
+        .q     (tag_q[entry])
     );
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Overflow event and drop counter
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_overflow (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (drop_s0),
-      .q       (overflow_q),
-      .mismatch(mismatch[MISMATCH_OVERFLOW])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (drop_s0),
+      .q     (overflow_q)
   );
 
   elb_tmr_reg #(
       .WIDTH(DROP_COUNT_W)
   ) u_drop_count (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (drop_s0 && (drop_count_q != '1)),
-      .d       (drop_count_q + DROP_COUNT_W'(1)),
-      .q       (drop_count_q),
-      .mismatch(mismatch[MISMATCH_DROP_COUNT])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(drop_s0 && (drop_count_q != '1)),
+      .d     (drop_count_q + DROP_COUNT_W'(1)),
+      .q     (drop_count_q)
   );
 
   assign wr_ram_en = admit_s1;
@@ -272,9 +240,7 @@ module elb_fifo_wr
   assign wr_rd_tags = tag_q;
   assign wr_rd_ptr_gray = wr_ptr_gray_q;
   assign wr_rd_end_count_gray = end_count_gray_q;
-  assign wr_link_up = link_up;
   assign wr_overflow_pulse = overflow_q;
   assign wr_drop_count = drop_count_q;
-  assign wr_tmr_mismatch = |mismatch;
 
 endmodule

@@ -21,8 +21,7 @@ module elb_frame_align
     output logic         [BLOCK_LEN_W-1:0] align_block_len,
     output frame_state_e                   frame_state,
     output logic                           frame_alarm_event,
-    output logic         [           31:0] frame_status,
-    output logic                           align_tmr_mismatch
+    output logic         [           31:0] frame_status
 );
 
   localparam int unsigned BEAT_POS_W = $clog2(BLOCK_LEN_MAX);
@@ -51,23 +50,6 @@ module elb_frame_align
     logic [AGREE_W-1:0]     agreements;
     frame_state_e           state;
   } frame_status_t;
-
-  // Copy disagreement per register
-  typedef enum int unsigned {
-    MISMATCH_STATE,
-    MISMATCH_AGREE,
-    MISMATCH_BEAT_POS,
-    MISMATCH_BLOCK_POS,
-    MISMATCH_POSITION,
-    MISMATCH_BLOCK_LEN,
-    MISMATCH_BLOCKS,
-    MISMATCH_CFG_PENDING,
-    MISMATCH_CFG_WRITE,
-    MISMATCH_ALARM,
-    MISMATCHES
-  } mismatch_e;
-
-  logic            [          MISMATCHES-1:0] mismatch;
 
   // Voted registers
   logic            [$bits(frame_state_e)-1:0] state_bits_q;
@@ -238,120 +220,110 @@ module elb_frame_align
       .WIDTH      ($bits(frame_state_e)),
       .RESET_VALUE(FRAME_SEARCH)
   ) u_state_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (state_d),
-      .q       (state_bits_q),
-      .mismatch(mismatch[MISMATCH_STATE])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (state_d),
+      .q     (state_bits_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (AGREE_W),
       .RESET_VALUE('0)
   ) u_agree_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (agree_en),
-      .d       (agree_d),
-      .q       (agree_q),
-      .mismatch(mismatch[MISMATCH_AGREE])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(agree_en),
+      .d     (agree_d),
+      .q     (agree_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (BEAT_POS_W),
       .RESET_VALUE('0)
   ) u_beat_pos_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (position_en),
-      .d       (beat_pos_d),
-      .q       (beat_pos_q),
-      .mismatch(mismatch[MISMATCH_BEAT_POS])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(position_en),
+      .d     (beat_pos_d),
+      .q     (beat_pos_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (BLOCKS_W),
       .RESET_VALUE('0)
   ) u_block_pos_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (position_en),
-      .d       (block_pos_d),
-      .q       (block_pos_q),
-      .mismatch(mismatch[MISMATCH_BLOCK_POS])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(position_en),
+      .d     (block_pos_d),
+      .q     (block_pos_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      ($bits(position_flags_t)),
       .RESET_VALUE(POSITION_FLAGS_RESET)
   ) u_position_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (position_en),
-      .d       (position_d),
-      .q       (position_q),
-      .mismatch(mismatch[MISMATCH_POSITION])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(position_en),
+      .d     (position_d),
+      .q     (position_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (BLOCK_LEN_W),
       .RESET_VALUE(BLOCK_LEN_RESET)
   ) u_block_len_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (take_anchor),
-      .d       (cfg_block_len),
-      .q       (block_len_q),
-      .mismatch(mismatch[MISMATCH_BLOCK_LEN])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(take_anchor),
+      .d     (cfg_block_len),
+      .q     (block_len_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (BLOCKS_W),
       .RESET_VALUE(BLOCKS_RESET)
   ) u_blocks_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (take_anchor),
-      .d       (cfg_blocks),
-      .q       (blocks_q),
-      .mismatch(mismatch[MISMATCH_BLOCKS])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(take_anchor),
+      .d     (cfg_blocks),
+      .q     (blocks_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_cfg_pending_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (cfg_pending_d),
-      .q       (cfg_pending_q),
-      .mismatch(mismatch[MISMATCH_CFG_PENDING])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (cfg_pending_d),
+      .q     (cfg_pending_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_cfg_write_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (cfg_written),
-      .q       (cfg_write_q),
-      .mismatch(mismatch[MISMATCH_CFG_WRITE])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (cfg_written),
+      .q     (cfg_write_q)
   );
 
   elb_tmr_reg #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_alarm_reg (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (alarm_d),
-      .q       (alarm_q),
-      .mismatch(mismatch[MISMATCH_ALARM])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (alarm_d),
+      .q     (alarm_q)
   );
 
   // Status
@@ -367,6 +339,5 @@ module elb_frame_align
   end
 
   assign frame_status = status;
-  assign align_tmr_mismatch = |mismatch;
 
 endmodule

@@ -17,10 +17,8 @@ module elb_ingress
     input  logic        [       SUBADCS-1:0] bridge_ingress_clear_mask,
     output raw_beat_t                        ingress_og_beat_s1,
     output beat_flags_t                      ingress_og_flags_s1,
-    output logic        [       SUBADCS-1:0] ingress_mon_over_range_s1,
     output logic        [       SUBADCS-1:0] ingress_status_over_range,
-    output logic                             ingress_alarm_over_range,
-    output logic                             ingress_tmr_mismatch
+    output logic                             ingress_alarm_over_range
 );
 
   raw_beat_t                 beat_s1;
@@ -55,17 +53,15 @@ module elb_ingress
       .WIDTH      (SUBADCS),
       .RESET_VALUE('0)
   ) u_sticky (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (sticky_en),
-      .d       (sticky_d),
-      .q       (sticky_q),
-      .mismatch(ingress_tmr_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(sticky_en),
+      .d     (sticky_d),
+      .q     (sticky_q)
   );
 
   assign ingress_og_beat_s1        = beat_s1;
   assign ingress_og_flags_s1       = flags_s1;
-  assign ingress_mon_over_range_s1 = over_range_sub_s1;
   assign ingress_status_over_range = sticky_q;
   assign ingress_alarm_over_range  = |flags_s1.over_range;
 

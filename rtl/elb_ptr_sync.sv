@@ -12,8 +12,7 @@ module elb_ptr_sync #(
     input  logic             clk,
     input  logic [      2:0] rst_n,
     input  logic [WIDTH-1:0] async_in,
-    output logic [WIDTH-1:0] sync_out,
-    output logic             mismatch
+    output logic [WIDTH-1:0] sync_out
 );
 
   localparam int unsigned COPIES = 3;
@@ -44,16 +43,14 @@ module elb_ptr_sync #(
         .WIDTH      (WIDTH),
         .RESET_VALUE('0)
     ) u_retime (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .enable  (1'b1),
-        .d       (voted),
-        .q       (sync_out),
-        .mismatch(mismatch)
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     (voted),
+        .q     (sync_out)
     );
   end else begin : gen_direct
     assign sync_out = voted;
-    assign mismatch = 1'b0;
   end
 
 endmodule

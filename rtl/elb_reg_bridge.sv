@@ -40,8 +40,7 @@ module elb_reg_bridge
     input  frame_state_e                                      align_bridge_frame_state,
     input  logic         [  APB_DATA_W-1:0]                   align_bridge_frame_status,
     input  logic         [  APB_DATA_W-1:0]                   fifo_bridge_drop_count,
-    input  logic         [      EVENTS-1:0]                   conv_bridge_event,
-    output logic                                              bridge_tmr_mismatch
+    input  logic         [      EVENTS-1:0]                   conv_bridge_event
 );
 
   localparam int unsigned STROBES = APB_DATA_W / 8;
@@ -134,9 +133,6 @@ module elb_reg_bridge
   mailbox_control_t                    mailbox_d;
   mailbox_control_t                    mailbox_q;
   sys_flags_t                          sys_seen;
-  logic                                sys_mismatch;
-  logic                                bridge_mismatch;
-  logic                                mailbox_mismatch;
   logic                                start;
   logic                                respond;
   logic                                respond_error;
@@ -164,8 +160,7 @@ module elb_reg_bridge
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in({sys_conv_request, sys_conv_link_request, sys_conv_mailbox_ack}),
-      .sync_out(sys_seen),
-      .mismatch(sys_mismatch)
+      .sync_out(sys_seen)
   );
 
   // Access decode
@@ -263,12 +258,11 @@ module elb_reg_bridge
       .WIDTH      ($bits(bridge_control_t)),
       .RESET_VALUE(BRIDGE_RESET)
   ) u_bridge_control (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (bridge_d),
-      .q       (bridge_q),
-      .mismatch(bridge_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (bridge_d),
+      .q     (bridge_q)
   );
 
   // Read data is only looked at while the acknowledge is high
@@ -328,12 +322,11 @@ module elb_reg_bridge
       .WIDTH      ($bits(mailbox_control_t)),
       .RESET_VALUE(MAILBOX_RESET)
   ) u_mailbox_control (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .d       (mailbox_d),
-      .q       (mailbox_q),
-      .mismatch(mailbox_mismatch)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (mailbox_d),
+      .q     (mailbox_q)
   );
 
   // Mailbox copy
@@ -348,10 +341,8 @@ module elb_reg_bridge
   end
 
   assign conv_sys_mailbox_request = mailbox_q.request;
-  assign conv_sys_mailbox_status = mailbox_status_q;
-  assign conv_sys_mailbox_toggle = mailbox_toggle_q;
-  assign conv_sys_mailbox_fresh = mailbox_fresh_q;
-
-  assign bridge_tmr_mismatch = sys_mismatch || bridge_mismatch || mailbox_mismatch;
+  assign conv_sys_mailbox_status  = mailbox_status_q;
+  assign conv_sys_mailbox_toggle  = mailbox_toggle_q;
+  assign conv_sys_mailbox_fresh   = mailbox_fresh_q;
 
 endmodule

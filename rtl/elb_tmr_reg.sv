@@ -11,8 +11,7 @@ module elb_tmr_reg #(
     input  logic [      2:0] rst_n,
     input  logic             enable,
     input  logic [WIDTH-1:0] d,
-    output logic [WIDTH-1:0] q,
-    output logic             mismatch
+    output logic [WIDTH-1:0] q
 );
 
   logic [WIDTH-1:0] copy_a;
@@ -56,6 +55,5 @@ module elb_tmr_reg #(
   );
 
   assign q = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
-  assign mismatch = |((copy_a ^ copy_b) | (copy_a ^ copy_c));
 
 endmodule

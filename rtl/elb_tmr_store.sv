@@ -18,13 +18,9 @@ module elb_tmr_store
     input  logic    [ REQUESTERS-1:0][STORE_DATA_W-1:0] requester_store_data,
     output logic    [ REQUESTERS-1:0]                   store_requester_grant,
     output logic    [STORE_WORDS-1:0][STORE_DATA_W-1:0] store_word,
-    output logic    [STORE_WORDS-1:0]                   store_word_mismatch,
     output gain_t   [    SUBADCS-1:0]                   store_gain,
     output offset_t [    SUBADCS-1:0]                   store_offset,
     output skew_t   [    SUBADCS-1:0]                   store_skew,
-    output gain_t   [    SUBADCS-1:0]                   store_snap_gain,
-    output offset_t [    SUBADCS-1:0]                   store_snap_offset,
-    output skew_t   [    SUBADCS-1:0]                   store_snap_skew,
     output logic    [BLOCK_LEN_W-1:0]                   store_block_len,
     output logic    [   BLOCKS_W-1:0]                   store_blocks,
     output logic                                        store_frame_cfg_written
@@ -77,8 +73,7 @@ module elb_tmr_store
     assign word_write[word] = write_valid && (write_index == STORE_ADDR_W'(word));
 
     if (KIND == KIND_SKEW && VARIANT != VARIANT_GOS) begin : gen_absent
-      assign store_word[word]          = '0;
-      assign store_word_mismatch[word] = 1'b0;
+      assign store_word[word] = '0;
     end else if (KIND == KIND_GAIN) begin : gen_gain
       gain_t value;
 
@@ -86,12 +81,11 @@ module elb_tmr_store
           .WIDTH      (GAIN_W),
           .RESET_VALUE(GAIN_ONE)
       ) u_word (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .enable  (word_write[word]),
-          .d       (write_data[GAIN_W-1:0]),
-          .q       (value),
-          .mismatch(store_word_mismatch[word])
+          .clk   (clk),
+          .rst_n (rst_n),
+          .enable(word_write[word]),
+          .d     (write_data[GAIN_W-1:0]),
+          .q     (value)
       );
 
       assign store_word[word] = STORE_DATA_W'(value);
@@ -102,12 +96,11 @@ module elb_tmr_store
           .WIDTH      (OFFSET_W),
           .RESET_VALUE('0)
       ) u_word (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .enable  (word_write[word]),
-          .d       (write_data[OFFSET_W-1:0]),
-          .q       (value),
-          .mismatch(store_word_mismatch[word])
+          .clk   (clk),
+          .rst_n (rst_n),
+          .enable(word_write[word]),
+          .d     (write_data[OFFSET_W-1:0]),
+          .q     (value)
       );
 
       assign store_word[word] = STORE_DATA_W'(signed'(value));
@@ -118,12 +111,11 @@ module elb_tmr_store
           .WIDTH      (SKEW_W),
           .RESET_VALUE('0)
       ) u_word (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .enable  (word_write[word]),
-          .d       (write_data[SKEW_W-1:0]),
-          .q       (value),
-          .mismatch(store_word_mismatch[word])
+          .clk   (clk),
+          .rst_n (rst_n),
+          .enable(word_write[word]),
+          .d     (write_data[SKEW_W-1:0]),
+          .q     (value)
       );
 
       assign store_word[word] = STORE_DATA_W'(signed'(value));
@@ -139,8 +131,7 @@ module elb_tmr_store
           .d({
             write_data[FRAME_CFG_BLOCKS_LSB+:BLOCKS_W], write_data[FRAME_CFG_LEN_LSB+:BLOCK_LEN_W]
           }),
-          .q(config_q),
-          .mismatch(store_word_mismatch[word])
+          .q(config_q)
       );
 
       always_comb begin
@@ -153,12 +144,9 @@ module elb_tmr_store
 
   // Typed views
   for (genvar k = 0; k < SUBADCS; k++) begin : gen_typed
-    assign store_gain[k]        = store_word[WORD_GAIN+k][GAIN_W-1:0];
-    assign store_offset[k]      = store_word[WORD_OFFSET+k][OFFSET_W-1:0];
-    assign store_skew[k]        = store_word[WORD_SKEW+k][SKEW_W-1:0];
-    assign store_snap_gain[k]   = store_word[WORD_SNAP_GAIN+k][GAIN_W-1:0];
-    assign store_snap_offset[k] = store_word[WORD_SNAP_OFFSET+k][OFFSET_W-1:0];
-    assign store_snap_skew[k]   = store_word[WORD_SNAP_SKEW+k][SKEW_W-1:0];
+    assign store_gain[k]   = store_word[WORD_GAIN+k][GAIN_W-1:0];
+    assign store_offset[k] = store_word[WORD_OFFSET+k][OFFSET_W-1:0];
+    assign store_skew[k]   = store_word[WORD_SKEW+k][SKEW_W-1:0];
   end
 
   assign store_block_len = config_q[BLOCK_LEN_W-1:0];

@@ -12,6 +12,5 @@ bind elb_frame_align elb_frame_align_chk u_frame_align_chk (
     .align_block_len       (align_block_len),
     .frame_state           (frame_state),
     .frame_alarm_event     (frame_alarm_event),
-    .frame_status          (frame_status),
-    .align_tmr_mismatch    (align_tmr_mismatch)
+    .frame_status          (frame_status)
 );

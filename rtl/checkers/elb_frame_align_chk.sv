@@ -14,8 +14,7 @@ module elb_frame_align_chk
     input logic         [BLOCK_LEN_W-1:0] align_block_len,
     input frame_state_e                   frame_state,
     input logic                           frame_alarm_event,
-    input logic         [           31:0] frame_status,
-    input logic                           align_tmr_mismatch
+    input logic         [           31:0] frame_status
 );
 
   localparam int unsigned GAP_W = 32;
@@ -226,8 +225,7 @@ module elb_frame_align_chk
         align_block_len,
         frame_state,
         frame_alarm_event,
-        frame_status,
-        align_tmr_mismatch
+        frame_status
       }
   ));
 
