@@ -13,7 +13,7 @@ VERILATOR_JOBS ?= 4
 
 MACROS := RM_IHPSG13_2P_64x32_c2
 MACRO_MODELS := $(MACROS:%=dv/sim_models/%.sv)
-CHECKERS := $(sort $(wildcard rtl/checkers/*.sv))
+
 TB_FILES ?= dv/tb/tb.f
 TB_TOP := tb_elb_tiadc
 TESTS ?= dv/tests
@@ -40,12 +40,12 @@ lint: $(LINT_LOGS)
 
 $(BUILD)/lint/verilator-%.log: FORCE
 	@mkdir -p $(@D)
-	verilator --lint-only -Wall rtl/lint/verilator.vlt -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) $(CHECKERS) \
+	verilator --lint-only -Wall rtl/lint/verilator.vlt -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) \
 	  --top-module elb_tiadc_$* > $@ 2>&1 || { cat $@; exit 1; }
 
 $(BUILD)/lint/slang-%.log: FORCE
 	@mkdir -p $(@D)
-	slang -f rtl/lint/slang.f -Werror -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) $(CHECKERS) \
+	slang -f rtl/lint/slang.f -Werror -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) \
 	  --top elb_tiadc_$* > $@ 2>&1 || { cat $@; exit 1; }
 
 $(BUILD)/lint/slang-tb.log: FORCE

@@ -6,3 +6,6 @@
 // leaves some of its constants and types unused.
 -Wno-unused-package-parameter
 -Wno-unused-package-typedef
+
+// The Gray conversions in the package serve the two FIFO sides only.
+-Wno-unused-package-subroutine
