@@ -596,6 +596,44 @@ its own reset synchronizer, so an upset in one synchronizer clears only one
 copy. Only the sample datapath and the FIFO data are single copies, and an
 upset there corrupts at most the samples that pass through the upset flop.
 
+Every protected register is an ``elb_tmr_reg`` whose copies are the instances
+``u_copy_a``, ``u_copy_b`` and ``u_copy_c``, each holding its value in
+``value_q``. An upset can be injected in simulation by forcing one bit of one
+copy's ``value_q`` for one clock and releasing it. The table lists one register
+of each kind, below the variant top's instance ``u_tiadc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Instance below ``u_tiadc``
+   * - coefficient word (gain of sub-converter 1)
+     - ``u_store.gen_word[1].gen_gain.u_word``
+   * - configuration word (``FRAME_CFG``)
+     - ``u_store.gen_word[24].gen_config.u_word``
+   * - aligner state and counters
+     - ``u_frame_align.u_state_reg``, ``u_frame_align.u_beat_pos_reg``,
+       ``u_frame_align.u_block_pos_reg``
+   * - write side: beats left in the block, write pointer, tag of entry 5
+     - ``u_fifo_wr.u_remain``, ``u_fifo_wr.u_wr_ptr``,
+       ``u_fifo_wr.gen_tag[5].u_tag``
+   * - read side: read pointer, release state
+     - ``u_fifo_rd.u_rd_ptr``, ``u_fifo_rd.u_active``
+   * - FIFO reset link
+     - ``u_fifo_wr.u_link.u_req``, ``u_fifo_rd.u_link.u_ack``
+   * - bridge and mailbox state, converter end
+     - ``u_reg_bridge.u_bridge_control``, ``u_reg_bridge.u_mailbox_control``
+   * - bridge and mailbox state, system end
+     - ``u_apb_regs.u_bridge_control``, ``u_apb_regs.u_mailbox_control``
+   * - alarms and mask
+     - ``u_apb_regs.u_alarm``, ``u_apb_regs.u_alarm_mask``
+
+The reset synchronizer of copy i in each domain is
+``u_adc_reset_sync.gen_copy[i].u_sync`` or
+``u_sys_reset_sync.gen_copy[i].u_sync``, with its output flop ``sync_q``.
+Forcing ``sync_q`` of one of them low for one clock resets one copy of every
+protected register of that domain, which the other two copies outvote.
+
 Rules for the loop units
 ------------------------
 
