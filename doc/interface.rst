@@ -632,7 +632,10 @@ The reset synchronizer of copy i in each domain is
 ``u_adc_reset_sync.gen_copy[i].u_sync`` or
 ``u_sys_reset_sync.gen_copy[i].u_sync``, with its output flop ``sync_q``.
 Forcing ``sync_q`` of one of them low for one clock resets one copy of every
-protected register of that domain, which the other two copies outvote.
+protected register of that domain, which the other two copies outvote. A few
+single-copy registers take the reset of copy 0: the ``status`` output register
+and the bridge's read data registers. An upset in that synchronizer can clear
+``status`` for one ``sys_clk`` cycle, and it recovers on the next.
 
 Rules for the loop units
 ------------------------
