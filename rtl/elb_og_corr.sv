@@ -4,13 +4,11 @@
 // edge that registers the beat at the port, so a store write never lands inside a beat,
 // and the set then travels down the pipeline with its beat. Each lane multiplies by the
 // rounded gain in two halves, adds the halves, then subtracts the offset and rounds to
-// 4 fraction bits. GO saturates that to 12.4 in a fifth stage, GOS hands the unsaturated
-// value to the skew stage.
+// 4 fraction bits. The unsaturated value goes to the skew stage in GOS and to the output
+// saturation in GO.
 module elb_og_corr
   import elb_pkg::*;
-#(
-    parameter variant_e VARIANT = VARIANT_GOS
-) (
+(
     input  logic                      clk,
     input  raw_beat_t                 ingress_og_beat_s1,
     input  beat_flags_t               ingress_og_flags_s1,
@@ -19,10 +17,7 @@ module elb_og_corr
     input  skew_t       [SUBADCS-1:0] store_og_skew,
     output v_sample_t   [  LANES-1:0] og_skew_beat_s4,
     output beat_flags_t               og_skew_flags_s4,
-    output coef_set_t                 og_skew_coef_s4,
-    output out_beat_t                 og_fifo_beat_s5,
-    output beat_flags_t               og_fifo_flags_s5,
-    output coef_set_t                 og_fifo_coef_s5
+    output coef_set_t                 og_skew_coef_s4
 );
 
   // Coefficient rounding
@@ -114,32 +109,5 @@ module elb_og_corr
   assign og_skew_beat_s4  = v_s4;
   assign og_skew_flags_s4 = flags_s4;
   assign og_skew_coef_s4  = coef_s4;
-
-  // Saturation to 12.4 for GO
-  if (VARIANT == VARIANT_GO) begin : g_go_out
-    out_beat_t   y_s5;
-    beat_flags_t flags_s5;
-    coef_set_t   coef_s5;
-
-    always_ff @(posedge clk) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (v_s4[lane][V_W-1:OUT_W-1] == '0 || v_s4[lane][V_W-1:OUT_W-1] == '1) begin
-          y_s5[lane] <= v_s4[lane][OUT_W-1:0];
-        end else begin
-          y_s5[lane] <= {v_s4[lane][V_W-1], {(OUT_W - 1) {~v_s4[lane][V_W-1]}}};
-        end
-      end
-      flags_s5 <= flags_s4;
-      coef_s5  <= coef_s4;
-    end
-
-    assign og_fifo_beat_s5  = y_s5;
-    assign og_fifo_flags_s5 = flags_s5;
-    assign og_fifo_coef_s5  = coef_s5;
-  end else begin : g_gos_out
-    assign og_fifo_beat_s5  = '0;
-    assign og_fifo_flags_s5 = '0;
-    assign og_fifo_coef_s5  = '0;
-  end
 
 endmodule

@@ -3,10 +3,10 @@
 // Every sample j gets y = v + s_k d, where d is the derivative from the constant
 // three-digit table in elb_diff_pkg. The lanes at either end of a beat need samples of
 // the previous and the next beat, so we hold one beat back and read the window from the
-// incoming beat, the held beat and the one before it. The pair differences are
-// registered, then each lane sums its shifted differences in a carry-save tree and one
-// carry-propagate adder, and the skew product, its rounding and the saturation follow
-// in three more stages.
+// incoming beat, the held beat and the one before it. The pair differences and the
+// first levels of a carry-save tree fill stage 6, the remaining levels and one
+// carry-propagate adder stage 7, and the skew product, its rounding and the saturation
+// take three more stages.
 module elb_skew_corr
   import elb_pkg::*;
   import elb_diff_pkg::*;
@@ -41,12 +41,12 @@ module elb_skew_corr
 
   localparam skew_prod_t CORR_ROUND = skew_prod_t'(1) <<< (CORR_SHIFT - 1);
 
-  // Nonzero digits of the table, one adder-tree term each
-  function automatic int unsigned count_digits(input bit negative_only);
+  // Nonzero digits of the table
+  function automatic int unsigned count_digits();
     int unsigned count = 0;
     for (int tap = 0; tap < TAPS; tap++) begin
       for (int digit = 0; digit < DIFF_DIGITS; digit++) begin
-        if (DIFF_DIGIT_SIGN[tap][digit] < 0 || (!negative_only && DIFF_DIGIT_SIGN[tap][digit] > 0)) begin
+        if (DIFF_DIGIT_SIGN[tap][digit] != 0) begin
           count++;
         end
       end
@@ -96,13 +96,23 @@ module elb_skew_corr
     return shift;
   endfunction
 
-  localparam int unsigned DIGIT_TERMS = count_digits(1'b0);
-  localparam int unsigned NEGATIVE_DIGITS = count_digits(1'b1);
-  localparam int unsigned TERMS = DIGIT_TERMS + 1;
+  // A negative digit adds (~pair << shift) + (1 << shift), and every such constant
+  // joins the rounding constant in one tree term.
+  function automatic deriv_sum_t tree_constant();
+    deriv_sum_t constant = deriv_sum_t'(1) <<< (DIFF_FRAC - 1);
+    for (int tap = 0; tap < TAPS; tap++) begin
+      for (int digit = 0; digit < DIFF_DIGITS; digit++) begin
+        if (DIFF_DIGIT_SIGN[tap][digit] < 0) begin
+          constant += deriv_sum_t'(1) <<< DIFF_DIGIT_SHIFT[tap][digit];
+        end
+      end
+    end
+    return constant;
+  endfunction
 
-  // Negative digits are added inverted, so their +1 joins the rounding constant
-  localparam deriv_sum_t TREE_CONSTANT = (deriv_sum_t'(1) <<< (DIFF_FRAC - 1))
-                                       + deriv_sum_t'(NEGATIVE_DIGITS);
+  localparam int unsigned DIGITS = count_digits();
+  localparam int unsigned TERMS = DIGITS + 1;
+  localparam deriv_sum_t TREE_CONSTANT = tree_constant();
 
   // Carry-save levels, three terms in and two out per compressor
   function automatic int unsigned level_terms(input int unsigned level);
@@ -134,6 +144,13 @@ module elb_skew_corr
   localparam int unsigned LEVELS = tree_levels();
   localparam int unsigned NODES = level_base(LEVELS) + 2;
 
+
+  // Tree levels ahead of the stage-6 register. Four levels balance the pair subtraction
+  // against the final adder of stage 7 at the slow corner.
+  localparam int unsigned CUT_LEVEL = 4;
+  localparam int unsigned CUT_BASE = level_base(CUT_LEVEL);
+  localparam int unsigned CUT_TERMS = level_terms(CUT_LEVEL);
+
   v_sample_t   [LANES-1:0] v_s5;
   v_sample_t   [LANES-1:0] v_s6;
   v_sample_t   [LANES-1:0] v_s7;
@@ -152,7 +169,8 @@ module elb_skew_corr
   coef_set_t               coef_s9;
   coef_set_t               coef_s10;
   v_sample_t               window    [WINDOW];
-  pair_t                   pair_s6   [ LANES] [TAPS];
+  deriv_sum_t              cut_d     [ LANES] [CUT_TERMS];
+  deriv_sum_t              cut_s6    [ LANES] [CUT_TERMS];
   deriv_t                  deriv_d   [ LANES];
   deriv_t                  deriv_s7  [ LANES];
   part_lo_t                part_lo_s8[ LANES];
@@ -194,38 +212,37 @@ module elb_skew_corr
     end
   end
 
-  // Pair differences
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int tap = 0; tap < TAPS; tap++) begin
-        pair_s6[lane][tap] <= pair_t'(window[TAPS+lane+tap+1]) - pair_t'(window[TAPS+lane-tap-1]);
-      end
-    end
-  end
-
-  // Adder tree per lane
+  // Pair differences and carry-save tree per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Split for Verilator, which otherwise sees one array feeding itself
     deriv_sum_t node[NODES]  /* verilator split_var */;
+    pair_t      pair[ TAPS];
 
-    for (genvar term = 0; term < DIGIT_TERMS; term++) begin : g_term
+    for (genvar tap = 0; tap < TAPS; tap++) begin : g_pair
+      assign pair[tap] = pair_t'(window[TAPS+lane+tap+1]) - pair_t'(window[TAPS+lane-tap-1]);
+    end
+
+    for (genvar term = 0; term < DIGITS; term++) begin : g_term
       localparam int unsigned TAP = term_position(term, 1'b0);
       localparam int unsigned DIGIT = term_position(term, 1'b1);
       localparam int unsigned SHIFT = digit_shift(TAP, DIGIT);
 
       if (digit_sign(TAP, DIGIT) > 0) begin : g_plus
-        assign node[term] = deriv_sum_t'(pair_s6[lane][TAP]) <<< SHIFT;
+        assign node[term] = deriv_sum_t'(pair[TAP]) <<< SHIFT;
       end else begin : g_minus
-        assign node[term] = ~(deriv_sum_t'(pair_s6[lane][TAP]) <<< SHIFT);
+        assign node[term] = (~deriv_sum_t'(pair[TAP])) <<< SHIFT;
       end
     end
-    assign node[DIGIT_TERMS] = TREE_CONSTANT;
+    assign node[DIGITS] = TREE_CONSTANT;
 
     for (genvar level = 0; level < LEVELS; level++) begin : g_level
       localparam int unsigned IN_BASE = level_base(level);
       localparam int unsigned OUT_BASE = level_base(level + 1);
+      localparam int unsigned OUT_TERMS = level_terms(level + 1);
       localparam int unsigned CSA_GROUPS = level_terms(level) / 3;
       localparam int unsigned REST = level_terms(level) % 3;
+
+      deriv_sum_t result[OUT_TERMS];
 
       for (genvar group = 0; group < CSA_GROUPS; group++) begin : g_csa
         deriv_sum_t in_a;
@@ -234,23 +251,39 @@ module elb_skew_corr
         assign in_a = node[IN_BASE+3*group];
         assign in_b = node[IN_BASE+3*group+1];
         assign in_c = node[IN_BASE+3*group+2];
-        assign node[OUT_BASE+2*group] = in_a ^ in_b ^ in_c;
-        assign node[OUT_BASE+2*group+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) <<< 1;
+        assign result[2*group] = in_a ^ in_b ^ in_c;
+        assign result[2*group+1] = ((in_a & in_b) | (in_a & in_c) | (in_b & in_c)) <<< 1;
       end
 
       for (genvar rest = 0; rest < REST; rest++) begin : g_pass
-        assign node[OUT_BASE+2*CSA_GROUPS+rest] = node[IN_BASE+3*CSA_GROUPS+rest];
+        assign result[2*CSA_GROUPS+rest] = node[IN_BASE+3*CSA_GROUPS+rest];
       end
+
+      // Outputs of the cut level go to the stage-6 register
+      for (genvar index = 0; index < OUT_TERMS; index++) begin : g_out
+        if (level + 1 == CUT_LEVEL) begin : g_cut
+          assign cut_d[lane][index] = result[index];
+        end else begin : g_next
+          assign node[OUT_BASE+index] = result[index];
+        end
+      end
+    end
+
+    for (genvar index = 0; index < CUT_TERMS; index++) begin : g_cut_read
+      assign node[CUT_BASE+index] = cut_s6[lane][index];
     end
 
     assign deriv_d[lane] = deriv_t'((node[NODES-2] + node[NODES-1]) >>> DIFF_FRAC);
   end
 
-  // Derivative
+  // Upper tree levels
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      deriv_s7[lane] <= deriv_d[lane];
-    end
+    cut_s6 <= cut_d;
+  end
+
+  // Lower tree levels, carry-propagate add and rounding
+  always_ff @(posedge clk) begin
+    deriv_s7 <= deriv_d;
   end
 
   // Skew product halves
