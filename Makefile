@@ -50,7 +50,7 @@ $(BUILD)/lint/slang-%.log: FORCE
 
 $(BUILD)/lint/slang-tb.log: FORCE
 	@mkdir -p $(@D)
-	slang -f $(TB_FILES) --top $(TB_TOP) > $@ 2>&1 || { cat $@; exit 1; }
+	slang --timescale 1ns/1ps -f $(TB_FILES) --top $(TB_TOP) > $@ 2>&1 || { cat $@; exit 1; }
 
 # Elaboration by synthesis with the chip rules
 ELAB_LOGS := $(VARIANTS:%=$(BUILD)/elab/%.log)
