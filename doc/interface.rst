@@ -266,7 +266,9 @@ which includes the beat that declares lock and excludes the beat that loses
 it. The frame alarm is raised only for a moved or missing pulse in LOCKED.
 
 A ``FRAME_CFG`` write acts on the first beat that reaches the aligner after
-the store has been written, which is the beat it lands on. A write in SEARCH
+the store has been written, which is the beat it lands on. The aligner sits at
+the end of the datapath, so for a write that lands in the store on edge w
+this is the beat sampled on edge w - 9 in GOS and w - 4 in GO. A write in SEARCH
 or CONFIRM returns the aligner to SEARCH after that beat, so a write that
 lands on the beat that would have declared lock leaves that beat unlocked. A write while LOCKED keeps lock until
 the next block boundary after the beat it lands on, and that boundary beat is
@@ -564,10 +566,11 @@ Resets
      - system registers return to their reset values, the FIFO is empty,
        ``axis_tvalid`` is low, and no APB transfer completes
 
-After a converter reset, the aligner acts on every beat that reaches it once
-its reset has ended. A frame pulse presented within 16 beats of the rising
-edge of ``adc_rst_n`` may or may not be seen, because the datapath holds beats
-sampled before the reset ended.
+After a converter reset, the aligner ignores the frame pulses of every beat
+sampled before its reset ended, which are the beats sampled while
+``adc_rst_n`` was low and on the first two rising edges after it rose. The
+first pulse it can take as an anchor is the one presented on the third rising
+edge of ``adc_clk`` after ``adc_rst_n`` rises.
 
 The two FIFO sides restart together. Each side, while or after it was in
 reset, waits until the other side has acknowledged that its own pointers are

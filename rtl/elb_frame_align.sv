@@ -8,7 +8,9 @@
 // flag, so the write side can register them together with the beat.
 module elb_frame_align
   import elb_pkg::*;
-(
+#(
+    parameter int unsigned SETTLE_BEATS = DP_STAGES_GOS
+) (
     input  logic                           clk,
     input  logic         [            2:0] rst_n,
     input  logic                           beat_frame_sync,
@@ -25,6 +27,8 @@ module elb_frame_align
 );
 
   localparam int unsigned BEAT_POS_W = $clog2(BLOCK_LEN_MAX);
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_BEATS + 1);
+  localparam logic [SETTLE_W-1:0] SETTLE_RESET = SETTLE_W'(SETTLE_BEATS);
   localparam int unsigned AGREE_W = $clog2(LOCK_AGREEMENTS + 1);
   localparam logic [AGREE_W-1:0] AGREE_LOCKED = AGREE_W'(LOCK_AGREEMENTS);
   localparam logic [AGREE_W-1:0] AGREE_LAST = AGREE_W'(LOCK_AGREEMENTS - 1);
@@ -63,6 +67,7 @@ module elb_frame_align
   logic                                       cfg_pending_q;
   logic                                       cfg_write_q;
   logic                                       alarm_q;
+  logic            [            SETTLE_W-1:0] settle_q;
 
   // Next values and enables
   frame_state_e                               state_d;
@@ -77,6 +82,7 @@ module elb_frame_align
   logic                                       alarm_d;
 
   // Per-beat decode
+  logic                                       pulse;
   logic                                       in_search;
   logic                                       in_confirm;
   logic                                       in_locked;
@@ -107,9 +113,12 @@ module elb_frame_align
   assign in_confirm = state_q == FRAME_CONFIRM;
   assign in_locked = state_q == FRAME_LOCKED;
 
-  assign pulse_on_boundary = beat_frame_sync && position_q.frame_start;
-  assign pulse_missing = !beat_frame_sync && position_q.frame_start;
-  assign pulse_moved = beat_frame_sync && !position_q.frame_start;
+  // The datapath still holds beats sampled before the reset ended, so their pulses are ignored
+  assign pulse = beat_frame_sync && (settle_q == '0);
+
+  assign pulse_on_boundary = pulse && position_q.frame_start;
+  assign pulse_missing = !pulse && position_q.frame_start;
+  assign pulse_moved = pulse && !position_q.frame_start;
 
   assign confirm_agree = in_confirm && pulse_on_boundary;
   assign lock_declared = confirm_agree && (agree_q == AGREE_LAST);
@@ -119,7 +128,7 @@ module elb_frame_align
   assign lock_lost = in_locked && (cfg_drop || pulse_missing || pulse_moved);
   assign beat_locked = (in_locked && !lock_lost) || (lock_declared && !cfg_write_q);
 
-  assign take_anchor = (in_search && beat_frame_sync)
+  assign take_anchor = (in_search && pulse)
                      || ((in_confirm || (in_locked && !cfg_drop)) && pulse_moved);
 
   // Beat outputs
@@ -324,6 +333,18 @@ module elb_frame_align
       .enable(1'b1),
       .d     (alarm_d),
       .q     (alarm_q)
+  );
+
+  // Settling after reset
+  elb_tmr_reg #(
+      .WIDTH      (SETTLE_W),
+      .RESET_VALUE(SETTLE_RESET)
+  ) u_settle_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(settle_q != '0),
+      .d     (settle_q - SETTLE_W'(1)),
+      .q     (settle_q)
   );
 
   // Status

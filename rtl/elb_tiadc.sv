@@ -177,7 +177,9 @@ module elb_tiadc
   logic                   align_bridge_frame_event;
   logic [APB_DATA_W-1:0]  align_bridge_frame_status;
 
-  elb_frame_align u_frame_align (
+  elb_frame_align #(
+      .SETTLE_BEATS((VARIANT == VARIANT_GOS) ? DP_STAGES_GOS : DP_STAGES_GO)
+  ) u_frame_align (
       .clk                   (adc_clk),
       .rst_n                 (adc_rst_n_sync),
       .beat_frame_sync       (corr_align_flags.frame_sync),
