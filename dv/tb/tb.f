@@ -1,0 +1,16 @@
+-f rtl/elb_tiadc_gos.f
+rtl/elb_tiadc_go.sv
+dv/sim_models/RM_IHPSG13_2P_64x32_c2.sv
+rtl/checkers/elb_axis_chk.sv
+rtl/checkers/elb_control_chk.sv
+rtl/checkers/elb_datapath_chk.sv
+rtl/checkers/elb_fifo_chk.sv
+rtl/checkers/elb_frame_align_chk.sv
+rtl/checkers/elb_reg_bridge_chk.sv
+rtl/checkers/elb_tmr_store_chk.sv
+rtl/checkers/elb_control_bind.sv
+rtl/checkers/elb_fifo_bind.sv
+rtl/checkers/elb_frame_align_bind.sv
++incdir+dv/tb
+dv/tb/elb_tb_pkg.sv
+dv/tb/tb_elb_tiadc.sv

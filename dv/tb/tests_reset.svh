@@ -1,0 +1,450 @@
+// Reset tests: each domain's reset alone, short and long, in mid-traffic
+
+// tvalid must stay low while the system domain is in reset
+class strv_reset_watch;
+  virtual elb_axis_if vif;
+  int unsigned valid_in_reset;
+
+  function new(virtual elb_axis_if vif);
+    this.vif = vif;
+    valid_in_reset = 0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1 && vif.tvalid !== 1'b0) valid_in_reset++;
+    end
+  endtask
+endclass
+
+// Moves on until no frame pulse falls in the next `ahead` beats nor in the last `behind`
+// beats sampled, so a reset placed here keeps its edges and the aligner's release window
+// free of pulses
+task automatic strv_wait_pulse_free(elb_env env, int unsigned ahead, int unsigned behind = 0);
+  bit clear;
+  longint unsigned next;
+  longint unsigned first;
+  clear = 1'b0;
+  while (!clear) begin
+    @(posedge env.adc_vif.clk);
+    #1;
+    next  = env.conv.next_beat();
+    first = next > behind ? next - behind : 0;
+    clear = 1'b1;
+    for (longint unsigned n = first; n < next + ahead; n++) begin
+      if (env.conv.sync_enable && n >= env.conv.sync_first &&
+          (n - env.conv.sync_first) % env.conv.sync_period == 0)
+        clear = 1'b0;
+      if (env.conv.sync_extra.exists(n)) clear = 1'b0;
+    end
+  end
+endtask
+
+// A converter register access: OKAY with the right value, or PSLVERR and no change
+task automatic strv_conv_access_after_reset(elb_env env, string which);
+  bit [31:0] value;
+  bit slverr;
+  bit [31:0] expected;
+  expected = env.frame_model.s.cfg_value;
+  env.apb.read(REG_FRAME_CFG, value, slverr);
+  if (env.apb.last().timed_out)
+    env.fail($sformatf("strv: %s: FRAME_CFG read never completed", which));
+  else if (!slverr && value !== expected)
+    env.fail($sformatf("strv: %s: FRAME_CFG read 0x%08h, expected 0x%08h", which, value, expected));
+  $display("strv: %s: FRAME_CFG read %s", which, slverr ? "pslverr" : "okay");
+endtask
+
+// A system register access completes normally
+task automatic strv_sys_access_after_reset(elb_env env, string which);
+  bit [31:0] value;
+  bit slverr;
+  env.apb.read(REG_ALARM_MASK, value, slverr);
+  if (slverr || value !== ALARM_MASK_RESET)
+    env.fail($sformatf("strv: %s: ALARM_MASK read 0x%08h pslverr %0b", which, value, slverr));
+  env.apb.write(REG_ALARM_MASK, ALARM_MASK_RESET, slverr);
+  if (slverr) env.fail($sformatf("strv: %s: ALARM_MASK write returned pslverr", which));
+endtask
+
+// The first block on the stream after the flush that a reset opened at or after
+// reset_beat, or -1 when none came
+function automatic longint strv_resume_after(elb_env env, longint unsigned reset_beat);
+  foreach (env.frame_model.flush_beats[i]) begin
+    if (env.frame_model.flush_beats[i] + 2 >= reset_beat)
+      return longint'(env.frame_model.resume_beats[i]);
+  end
+  return -1;
+endfunction
+
+// Converter reset: one adc_clk cycle or a long one, with tready low or toggling
+task automatic reset_adc(elb_env env, bit long_pulse, bit ready_low);
+  strv_reset_watch watch;
+  bit [31:0] alarm;
+  longint unsigned reset_beats[$];
+  int unsigned lock_index[$];
+  longint resume;
+  int unsigned resets_before;
+
+  watch = new(env.axis_vif);
+  strv_setup(env, 16, 4);
+  resets_before = env.frame_model.converter_resets;
+  env.sb.drops_forbidden = 1'b0;
+  env.axis.ready_mode = READY_RANDOM;
+  env.axis.ready_percent = 90;
+  fork
+    watch.run();
+  join_none
+  void'(strv_start_train(env, 64));
+  strv_wait_lock(env, 400);
+
+  for (int unsigned round = 0; round < 2; round++) begin
+    env.wait_adc(300 + $urandom_range(40));
+
+    // Mid-block, optionally with the stream stalled so a beat is held at the reset
+    if (ready_low) begin
+      strv_ready(env, 0);
+      env.wait_sys(40 + $urandom_range(20));
+    end
+
+    // No pulse in the beats still in the pipeline at the reset or in its release window
+    if (!long_pulse) strv_wait_pulse_free(env, 12, 20);
+    #($urandom_range(6000) * 1ps);
+    reset_beats.push_back(env.conv.next_beat());
+    lock_index.push_back(env.frame_model.lock_beats.size());
+    env.set_adc_reset(1'b1);
+    if (long_pulse) begin
+      env.wait_adc(300);
+      strv_wait_pulse_free(env, 12, 20);
+      #($urandom_range(6000) * 1ps);
+    end else begin
+      #(12.5ns);
+    end
+    env.set_adc_reset(1'b0);
+
+    // First system cycle after the release
+    strv_conv_access_after_reset(env, "after adc_rst_n");
+    env.wait_sys(50);
+    if (ready_low) strv_ready(env, 90);
+
+    // FRAME_CFG is back at its reset value: program the frame again, away from a pulse
+    strv_wait_pulse_free(env, 40, 20);
+    strv_write_frame_cfg_retry(env, 16, 4);
+    strv_wait_lock(env, 600);
+    env.wait_adc(600);
+
+    // A reset alone raises no alarm; the framing model knows of no lost pulse
+    strv_read(env, REG_ALARM, alarm);
+    if (alarm[ALARM_FRAME] !== (env.frame_model.frame_alarms != 0) ||
+        alarm[ALARM_UNDERFLOW] !== 1'b0)
+      env.fail($sformatf("strv: ALARM 0x%08h after a converter reset", alarm));
+  end
+  strv_finish(env, 1'b0);
+  if (watch.valid_in_reset != 0)
+    env.fail($sformatf("strv: tvalid high in %0d cycles of system reset", watch.valid_in_reset));
+  if (env.frame_model.converter_resets != resets_before + 2)
+    env.fail("strv: converter resets not seen by the model");
+
+  // After each reset the stream starts again with the first block of the new lock
+  foreach (reset_beats[r]) begin
+    resume = strv_resume_after(env, reset_beats[r]);
+    if (lock_index[r] >= env.frame_model.lock_beats.size())
+      env.fail("strv: the framing model never relocked; stimulus error");
+    else if (resume != longint'(env.frame_model.lock_beats[lock_index[r]]))
+      env.fail($sformatf(
+               "strv: after the converter reset at beat %0d the stream resumed at beat %0d, lock returned at beat %0d",
+               reset_beats[r],
+               resume,
+               env.frame_model.lock_beats[lock_index[r]]
+               ));
+  end
+endtask
+
+// System reset: one sys_clk cycle or a long one, in mid-traffic
+task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
+  strv_reset_watch watch;
+  bit [31:0] alarm;
+  bit [31:0] status;
+  longint unsigned reset_beats[$];
+  longint unsigned release_beats[$];
+  longint resume;
+
+  watch = new(env.axis_vif);
+  strv_setup(env, 8, 2);
+  env.sb.drops_forbidden = 1'b0;
+  env.axis.ready_mode = READY_RANDOM;
+  env.axis.ready_percent = 90;
+  fork
+    watch.run();
+  join_none
+  void'(strv_start_train(env, 16));
+  strv_wait_lock(env, 200);
+
+  for (int unsigned round = 0; round < 2; round++) begin
+    env.wait_adc(400 + $urandom_range(40));
+    if (ready_low) begin
+      strv_ready(env, 0);
+      env.wait_sys(40 + $urandom_range(20));
+    end
+    #($urandom_range(10000) * 1ps);
+    reset_beats.push_back(env.conv.next_beat());
+    env.set_sys_reset(1'b1);
+    if (long_pulse) env.wait_sys(300);
+    else #(10.417ns);
+    @(posedge env.sys_vif.clk);
+    #1;
+    env.set_sys_reset(1'b0);
+    release_beats.push_back(env.conv.next_beat());
+
+    // First cycle after the release: a system register, then a converter register
+    strv_sys_access_after_reset(env, "after sys_rst_n");
+    strv_conv_access_after_reset(env, "after sys_rst_n");
+    strv_ready(env, 100);
+    env.wait_adc(600);
+
+    // Registers back to reset values, no alarm from the reset, lock kept
+    strv_read(env, REG_ALARM, alarm);
+    if (alarm != 0) env.fail($sformatf("strv: ALARM 0x%08h after a system reset", alarm));
+    status = env.sys_vif.status;
+    if (status[STATUS_FRAME_LOCK] !== 1'b1) env.fail("strv: frame lock lost across a system reset");
+    if (env.frame_model.loss_beats.size() != 0)
+      env.fail("strv: the framing model lost lock; stimulus error");
+    strv_ready(env, 90);
+  end
+  strv_finish(env, 1'b0);
+  if (watch.valid_in_reset != 0)
+    env.fail($sformatf("strv: tvalid high in %0d cycles of system reset", watch.valid_in_reset));
+
+  // Writing resumes at the first frame start once the system side is back, which takes
+  // the synchronizers and the pointer handshake, well under one frame here
+  foreach (reset_beats[r]) begin
+    resume = strv_resume_after(env, reset_beats[r]);
+    if (resume < 0 || resume > longint'(release_beats[r] + 16 + 32))
+      env.fail($sformatf(
+               "strv: after the system reset released at beat %0d the stream resumed at beat %0d",
+               release_beats[r],
+               resume
+               ));
+  end
+endtask
+
+// A frame pulse sampled on the last edge with adc_rst_n low must not be taken as an
+// anchor, since the logic behind the port is still in reset
+task automatic reset_adc_pulse_in_reset(elb_env env);
+  longint unsigned pulse;
+  strv_setup(env, 16, 1);
+  env.sb.drops_forbidden = 1'b1;
+  strv_ready(env, 100);
+  void'(strv_start_train(env, 16));
+  strv_wait_lock(env, 200);
+  for (int unsigned round = 0; round < 3; round++) begin
+    env.wait_adc(200 + $urandom_range(40));
+    env.set_adc_reset(1'b1);
+    env.wait_adc(40);
+
+    // Release just after the edge that sampled a pulse
+    pulse = env.conv.next_beat() + 16;
+    pulse = pulse - (pulse - env.conv.sync_first) % 16;
+    strv_wait_beat(env, pulse + 1);
+    #1;
+    env.set_adc_reset(1'b0);
+    if (!env.conv.beats[pulse].in_reset || !env.conv.beats[pulse].frame_sync)
+      env.fail("strv: the pulse was not sampled in reset; stimulus error");
+    strv_wait_lock(env, 200);
+  end
+  env.wait_adc(400);
+  strv_finish(env, 1'b0);
+endtask
+
+// After a converter reset the aligner ignores the pulses of beats sampled up to the
+// second rising edge after adc_rst_n rises; a pulse on the third edge is the anchor.
+// Each round presents the first pulse of a train on the second or on the third edge.
+task automatic reset_adc_release_edges(elb_env env);
+  longint unsigned first_live;
+  longint unsigned anchor;
+  longint unsigned expected_lock;
+  longint unsigned reset_beat;
+  int unsigned lock_index;
+  int unsigned on_edge;
+  longint resume;
+  realtime delay;
+  strv_setup(env, 16, 1);
+  env.sb.drops_forbidden = 1'b1;
+  strv_ready(env, 100);
+  void'(strv_start_train(env, 16));
+  strv_wait_lock(env, 200);
+
+  for (int unsigned round = 0; round < 4; round++) begin
+    env.wait_adc(200 + $urandom_range(40));
+
+    // Stop the train just after a pulse and reset before the next one is due, so no
+    // missing pulse raises the frame alarm
+    strv_wait_beat(env, env.conv.next_beat() + 16 - (env.conv.next_beat() - env.conv.sync_first) % 16 + 1);
+    env.conv.sync_enable = 1'b0;
+    #($urandom_range(6000) * 1ps + 1ns);
+    reset_beat = env.conv.next_beat();
+    lock_index = env.frame_model.lock_beats.size();
+    env.set_adc_reset(1'b1);
+    env.wait_adc(3 + $urandom_range(30));
+
+    // Release between two edges, at least 1 ns from either; first_live is the third
+    // rising edge after the release
+    @(posedge env.adc_vif.clk);
+    delay = (1000 + $urandom_range(10000)) * 1ps;
+    #(delay);
+    env.set_adc_reset(1'b0);
+    first_live = env.conv.next_beat() + 2;
+    on_edge = 2 + round % 2;
+    anchor = first_live + on_edge - 3;
+    env.conv.set_sync_train(anchor, 16);
+    expected_lock = (on_edge == 3 ? anchor : anchor + 16) + 4 * 16;
+    $display("strv: release %0t after an edge, first pulse on edge %0d after it (beat %0d)", delay,
+             on_edge, anchor);
+
+    strv_wait_lock(env, 300);
+    if (lock_index >= env.frame_model.lock_beats.size() ||
+        env.frame_model.lock_beats[lock_index] != expected_lock)
+      env.fail("strv: the framing model locked elsewhere; stimulus error");
+    env.wait_adc(300);
+    resume = strv_resume_after(env, reset_beat);
+    if (resume != longint'(expected_lock))
+      env.fail($sformatf(
+               "strv: first pulse on edge %0d after the release: stream resumed at beat %0d, expected %0d",
+               on_edge,
+               resume,
+               expected_lock
+               ));
+  end
+  strv_finish(env);
+endtask
+
+// APB accesses around sys_rst_n: one held from before the release, which must not
+// complete while the reset is asserted, and one whose setup phase is the first cycle
+// after the release. System registers complete normally; a converter register write
+// either lands or returns PSLVERR with no change.
+task automatic reset_sys_apb(elb_env env);
+  elb_apb_access_t item;
+  bit [31:0] value;
+  bit [31:0] offset_before;
+  bit [31:0] offset_value;
+  bit slverr;
+  realtime release_time;
+  int unsigned kind;
+  int unsigned word;
+  bit held;
+
+  strv_setup(env, 8, 2);
+  env.sb.drops_forbidden = 1'b0;
+  env.axis.ready_mode = READY_RANDOM;
+  env.axis.ready_percent = 90;
+  void'(strv_start_train(env, 16));
+  strv_wait_lock(env, 200);
+
+  // Kinds: system read, converter write, converter read; held from reset, then first cycle
+  for (int unsigned round = 0; round < 12; round++) begin
+    env.wait_adc(200 + $urandom_range(40));
+    kind = round % 3;
+    held = (round % 6) < 3;
+    word = round % SUBADCS;
+    strv_read(env, REG_OFFSET0 + APB_ADDR_W'(4 * word), offset_before);
+    offset_value = 32'(sign_extend($urandom_range(8191), 13));
+
+    // Reset asserted between two edges
+    #($urandom_range(10000) * 1ps);
+    release_time = 0;
+    env.set_sys_reset(1'b1);
+    env.wait_sys(2 + $urandom_range(20));
+
+    item = '{default: 0};
+    item.write = kind == 1;
+    item.addr = kind == 0 ? REG_ALARM_MASK :
+        (kind == 1 ? REG_OFFSET0 + APB_ADDR_W'(4 * word) : REG_FRAME_CFG);
+    item.wdata = item.write ? offset_value : '0;
+    item.strb = item.write ? 4'hF : 4'h0;
+    if (held) begin
+      // Access started in reset and held across the release
+      fork
+        env.apb.access(item, 0, 1'b1);
+        begin
+          env.wait_sys(4 + $urandom_range(20));
+          @(posedge env.sys_vif.clk);
+          #1ns;
+          env.set_sys_reset(1'b0);
+          release_time = $realtime;
+        end
+      join
+    end else begin
+      // Setup phase in the first cycle out of reset: the agent drives it just after the
+      // edge at which the reset is released
+      @(posedge env.sys_vif.clk);
+      #2ns;
+      fork
+        env.apb.access(item);
+        begin
+          @(posedge env.sys_vif.clk);
+          #1ns;
+          env.set_sys_reset(1'b0);
+          release_time = $realtime;
+        end
+      join
+    end
+
+    if (item.timed_out || item.aborted)
+      env.fail($sformatf("strv: round %0d: access to 0x%03h never completed", round, item.addr));
+    else if (item.ready_time <= release_time)
+      env.fail($sformatf("strv: round %0d: access to 0x%03h completed in reset", round, item.addr));
+    if (!item.write && item.addr == REG_ALARM_MASK) begin
+      if (item.slverr || item.rdata !== ALARM_MASK_RESET)
+        env.fail($sformatf("strv: round %0d: ALARM_MASK read 0x%08h pslverr %0b", round,
+                           item.rdata, item.slverr));
+      // Wait states are allowed on the first access after the reset, not on the next one
+      env.apb.read(REG_ALARM_MASK, value, slverr);
+      if (slverr || value !== ALARM_MASK_RESET || env.apb.last().wait_states != 0)
+        env.fail($sformatf("strv: round %0d: second ALARM_MASK read 0x%08h pslverr %0b, %0d wait states",
+                           round, value, slverr, env.apb.last().wait_states));
+    end else if (!item.write) begin
+      if (!item.slverr && item.rdata !== env.frame_model.s.cfg_value)
+        env.fail($sformatf("strv: round %0d: FRAME_CFG read 0x%08h, expected 0x%08h", round,
+                           item.rdata, env.frame_model.s.cfg_value));
+    end else begin
+      // A write cannot land before the release; the datapath model places the switch
+      if (!item.slverr)
+        env.sb.expect_coef_write(WORD_OFFSET + word, offset_value,
+                                 release_time > item.start_time ? release_time : item.start_time,
+                                 item.ready_time);
+      strv_read(env, item.addr, value);
+      if (value !== (item.slverr ? offset_before : offset_value))
+        env.fail($sformatf(
+                 "strv: round %0d: OFFSET[%0d] reads 0x%08h after a write of 0x%08h with pslverr %0b (before 0x%08h)",
+                 round,
+                 word,
+                 value,
+                 offset_value,
+                 item.slverr,
+                 offset_before
+                 ));
+    end
+    $display("strv: round %0d: %s %s 0x%03h %s, %0d wait states", round,
+             held ? "held from reset" : "first cycle", item.write ? "write" : "read", item.addr,
+             item.slverr ? "pslverr" : "okay", item.wait_states);
+  end
+  env.wait_adc(300);
+  strv_finish(env, 1'b0);
+endtask
+
+task automatic reset_run_test(string name, elb_env env, output bit known);
+  known = 1'b1;
+  case (name)
+    "reset_adc_short": reset_adc(env, 1'b0, 1'b0);
+    "reset_adc_long": reset_adc(env, 1'b1, 1'b0);
+    "reset_adc_short_stalled": reset_adc(env, 1'b0, 1'b1);
+    "reset_adc_long_stalled": reset_adc(env, 1'b1, 1'b1);
+    "reset_adc_pulse_in_reset": reset_adc_pulse_in_reset(env);
+    "reset_sys_short": reset_sys(env, 1'b0, 1'b0);
+    "reset_sys_long": reset_sys(env, 1'b1, 1'b0);
+    "reset_sys_short_stalled": reset_sys(env, 1'b0, 1'b1);
+    "reset_sys_long_stalled": reset_sys(env, 1'b1, 1'b1);
+    "reset_adc_release_edges": reset_adc_release_edges(env);
+    "reset_sys_apb": reset_sys_apb(env);
+    default: known = 1'b0;
+  endcase
+endtask
