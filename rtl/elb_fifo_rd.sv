@@ -32,6 +32,7 @@ module elb_fifo_rd
 );
 
   localparam logic [FIFO_PTR_W-1:0] FILL_LEVEL = FIFO_PTR_W'(FIFO_FILL_LEVEL);
+  localparam logic [FIFO_PTR_W-1:0] ONE_ENTRY = FIFO_PTR_W'(1);
   localparam int unsigned OCCUPANCY_W = 2;
 
   // Control part of a buffer entry or of the read in flight
@@ -40,14 +41,43 @@ module elb_fifo_rd
     fifo_tag_t tag;
   } entry_ctrl_t;
 
+  // Release inputs for the next cycle, each with the case of a read, or a read of a block
+  // end, on this cycle's edge, so that the release logic only picks one
+  typedef struct packed {
+    logic [FIFO_PTR_W-1:0] level;
+    logic                  has_data;
+    logic                  has_data_after_read;
+    logic                  filled;
+    logic                  filled_after_read;
+    logic                  complete;
+    logic                  complete_after_end;
+  } view_t;
+
+  localparam view_t VIEW_RESET = '{
+      level: '0,
+      has_data: 1'b0,
+      has_data_after_read: 1'b1,
+      filled: 1'b0,
+      filled_after_read: 1'b1,
+      complete: 1'b0,
+      complete_after_end: 1'b1
+  };
+
   logic                          link_up;
-  logic        [ FIFO_PTR_W-1:0] wr_ptr_seen_gray;
-  logic        [ FIFO_PTR_W-1:0] wr_ptr_seen_bin;
-  logic        [ FIFO_PTR_W-1:0] end_count_seen_gray;
+  logic        [ FIFO_PTR_W-1:0] wr_ptr_sync_gray;
+  logic        [ FIFO_PTR_W-1:0] end_count_sync_gray;
 
   logic        [ FIFO_PTR_W-1:0] rd_ptr_gray_q;
-  logic        [ FIFO_PTR_W-1:0] rd_ptr_bin;
+  logic        [ FIFO_PTR_W-1:0] rd_ptr_bin_q;
+  logic        [ FIFO_PTR_W-1:0] rd_ptr_inc_bin;
+  logic                          rd_ptr_load;
   logic        [ FIFO_PTR_W-1:0] ends_read_gray_q;
+  logic        [ FIFO_PTR_W-1:0] ends_read_inc_gray;
+  logic        [ FIFO_PTR_W-1:0] level_next;
+  logic        [ FIFO_PTR_W-1:0] level_next_after_read;
+  logic        [ FIFO_PTR_W-1:0] ends_read_kept_gray;
+  view_t                         view_d;
+  view_t                         view_q;
   logic                          active_q;
   logic                          active_d;
   logic                          open_q;
@@ -57,6 +87,7 @@ module elb_fifo_rd
 
   logic        [ FIFO_PTR_W-1:0] level;
   logic                          has_data;
+  logic                          filled;
   logic                          block_complete;
   logic                          release_block;
   fifo_tag_t                     head_tag;
@@ -91,39 +122,67 @@ module elb_fifo_rd
       .link_up       (link_up)
   );
 
-  // Write side counters as seen here
+  // Write side counters as they will be seen in the next cycle. Nothing uses them before
+  // the release inputs register below, which keeps the cycle that lets the link flags
+  // announce a peer reset before a counter garbled by it can matter.
   elb_ptr_sync #(
       .WIDTH (FIFO_PTR_W),
-      .RETIME(1'b1)
+      .RETIME(1'b0)
   ) u_wr_ptr_sync (
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(wr_rd_ptr_gray),
-      .sync_out(wr_ptr_seen_gray)
+      .sync_out(wr_ptr_sync_gray)
   );
 
   elb_ptr_sync #(
       .WIDTH (FIFO_PTR_W),
-      .RETIME(1'b1)
+      .RETIME(1'b0)
   ) u_end_count_sync (
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(wr_rd_end_count_gray),
-      .sync_out(end_count_seen_gray)
+      .sync_out(end_count_sync_gray)
   );
 
-  assign wr_ptr_seen_bin = gray_to_bin(wr_ptr_seen_gray);
-  assign rd_ptr_bin = gray_to_bin(rd_ptr_gray_q);
+  // Release inputs, one cycle ahead. The read pointer and the blocks read are taken as
+  // they are now, and the read issued on this edge is accounted for in the next cycle.
+  assign level_next = gray_to_bin(wr_ptr_sync_gray) - (link_up ? rd_ptr_bin_q : '0);
+  assign level_next_after_read = level_next - ONE_ENTRY;
+  assign ends_read_kept_gray = link_up ? ends_read_gray_q : '0;
+  assign ends_read_inc_gray = bin_to_gray(gray_to_bin(ends_read_gray_q) + ONE_ENTRY);
+
+  assign view_d = '{
+          level: level_next,
+          has_data: level_next != '0,
+          has_data_after_read: level_next_after_read != '0,
+          filled: level_next >= FILL_LEVEL,
+          filled_after_read: level_next_after_read >= FILL_LEVEL,
+          complete: end_count_sync_gray != ends_read_kept_gray,
+          complete_after_end: end_count_sync_gray != ends_read_inc_gray
+      };
+
+  elb_tmr_reg #(
+      .WIDTH      ($bits(view_t)),
+      .RESET_VALUE(VIEW_RESET)
+  ) u_view (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (view_d),
+      .q     (view_q)
+  );
 
   // Release rule
-  assign level = wr_ptr_seen_bin - rd_ptr_bin;
-  assign has_data = level != '0;
-  assign block_complete = end_count_seen_gray != ends_read_gray_q;
-  assign release_block = link_up && !active_q && has_data
-                      && ((level >= FILL_LEVEL) || block_complete);
+  assign level = view_q.level - FIFO_PTR_W'(pending_valid_q);
+  assign has_data = pending_valid_q ? view_q.has_data_after_read : view_q.has_data;
+  assign filled = pending_valid_q ? view_q.filled_after_read : view_q.filled;
+  assign block_complete = (pending_valid_q && pending_tag_q.block_end) ? view_q.complete_after_end
+                                                                       : view_q.complete;
+  assign release_block = link_up && !active_q && has_data && (filled || block_complete);
 
   // Read issue, only when the buffer can take the data one cycle later
-  assign head_tag = wr_rd_tags[rd_ptr_bin[FIFO_ADDR_W-1:0]];
+  assign head_tag = wr_rd_tags[rd_ptr_bin_q[FIFO_ADDR_W-1:0]];
   assign pop = head_q.valid && axis_tready;
   assign occupancy = OCCUPANCY_W'(head_q.valid) + OCCUPANCY_W'(spare_q.valid)
                    + OCCUPANCY_W'(pending_valid_q);
@@ -150,15 +209,28 @@ module elb_fifo_rd
       .q     (active_q)
   );
 
-  // Read pointer and blocks read, cleared while the link is down
+  // Read pointer, Gray and binary, and blocks read, cleared while the link is down
+  assign rd_ptr_load = issue || !link_up;
+  assign rd_ptr_inc_bin = rd_ptr_bin_q + ONE_ENTRY;
+
   elb_tmr_reg #(
       .WIDTH(FIFO_PTR_W)
   ) u_rd_ptr (
       .clk   (clk),
       .rst_n (rst_n),
-      .enable(issue || !link_up),
-      .d     (link_up ? bin_to_gray(rd_ptr_bin + FIFO_PTR_W'(1)) : '0),
+      .enable(rd_ptr_load),
+      .d     (link_up ? bin_to_gray(rd_ptr_inc_bin) : '0),
       .q     (rd_ptr_gray_q)
+  );
+
+  elb_tmr_reg #(
+      .WIDTH(FIFO_PTR_W)
+  ) u_rd_ptr_bin (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(rd_ptr_load),
+      .d     (link_up ? rd_ptr_inc_bin : '0),
+      .q     (rd_ptr_bin_q)
   );
 
   elb_tmr_reg #(
@@ -167,7 +239,7 @@ module elb_fifo_rd
       .clk   (clk),
       .rst_n (rst_n),
       .enable((issue && head_tag.block_end) || !link_up),
-      .d     (link_up ? bin_to_gray(gray_to_bin(ends_read_gray_q) + FIFO_PTR_W'(1)) : '0),
+      .d     (link_up ? ends_read_inc_gray : '0),
       .q     (ends_read_gray_q)
   );
 
@@ -300,7 +372,7 @@ module elb_fifo_rd
   );
 
   assign rd_ram_en = issue;
-  assign rd_ram_addr = rd_ptr_bin[FIFO_ADDR_W-1:0];
+  assign rd_ram_addr = rd_ptr_bin_q[FIFO_ADDR_W-1:0];
   assign rd_wr_ptr_gray = rd_ptr_gray_q;
   assign axis_tvalid = head_q.valid;
   assign axis_tdata = head_data_q;

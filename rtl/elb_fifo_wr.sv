@@ -30,7 +30,8 @@ module elb_fifo_wr
     output logic      [DROP_COUNT_W-1:0] wr_drop_count
 );
 
-  localparam logic [FIFO_PTR_W:0] ROOM_MAX = (FIFO_PTR_W + 1)'(FIFO_DEPTH);
+  localparam int unsigned FREE_W = FIFO_PTR_W + 1;
+  localparam logic [FREE_W-1:0] FREE_MAX = FREE_W'(FIFO_DEPTH);
   localparam logic [BLOCK_LEN_W-1:0] ONE_BEAT = BLOCK_LEN_W'(1);
 
   // The tags sit beside the RAM data and, like it, keep no reset. The read side samples
@@ -38,12 +39,22 @@ module elb_fifo_wr
   // it is reading just before it learns of the reset.
   localparam logic [2:0] TAG_RST_N = 3'b111;
 
+  // Free entries, signed, without and with the beat in the admission register
+  typedef struct packed {
+    logic [FREE_W-1:0] idle;
+    logic [FREE_W-1:0] busy;
+  } free_t;
+
+  localparam free_t FREE_RESET = '{idle: FREE_MAX, busy: FREE_MAX - FREE_W'(1)};
+
   logic                         link_up;
-  logic      [  FIFO_PTR_W-1:0] rd_ptr_seen_gray;
-  logic      [  FIFO_PTR_W-1:0] rd_ptr_seen_bin;
+  logic      [  FIFO_PTR_W-1:0] rd_ptr_sync_gray;
+  logic      [  FIFO_PTR_W-1:0] rd_ptr_sync_bin;
 
   logic      [  FIFO_PTR_W-1:0] wr_ptr_gray_q;
-  logic      [  FIFO_PTR_W-1:0] wr_ptr_bin;
+  logic      [  FIFO_PTR_W-1:0] wr_ptr_bin_q;
+  logic      [  FIFO_PTR_W-1:0] wr_ptr_next_bin;
+  logic                         wr_ptr_load;
   logic      [  FIFO_PTR_W-1:0] end_count_gray_q;
   logic      [ BLOCK_LEN_W-1:0] remain_q;
   logic      [ BLOCK_LEN_W-1:0] remain_d;
@@ -52,8 +63,13 @@ module elb_fifo_wr
   logic                         overflow_q;
   logic      [DROP_COUNT_W-1:0] drop_count_q;
 
-  logic      [  FIFO_PTR_W-1:0] used_s0;
-  logic      [    FIFO_PTR_W:0] need_s0;
+  logic      [  FIFO_PTR_W-1:0] used_idle;
+  logic      [  FIFO_PTR_W-1:0] used_busy;
+  free_t                        free_d;
+  free_t                        free_q;
+
+  logic                         room_idle_s0;
+  logic                         room_busy_s0;
   logic                         room_s0;
   logic                         in_block_s0;
   logic                         eligible_s0;
@@ -80,24 +96,68 @@ module elb_fifo_wr
       .link_up       (link_up)
   );
 
-  // Read pointer as seen here
+  // Read pointer as it will be seen in the next cycle. Nothing uses it before the free
+  // count register below, which keeps the cycle that lets the link flags announce a peer
+  // reset before a pointer garbled by it can matter.
   elb_ptr_sync #(
       .WIDTH (FIFO_PTR_W),
-      .RETIME(1'b1)
+      .RETIME(1'b0)
   ) u_rd_ptr_sync (
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(rd_wr_ptr_gray),
-      .sync_out(rd_ptr_seen_gray)
+      .sync_out(rd_ptr_sync_gray)
   );
 
-  assign rd_ptr_seen_bin = gray_to_bin(rd_ptr_seen_gray);
-  assign wr_ptr_bin = gray_to_bin(wr_ptr_gray_q);
+  assign rd_ptr_sync_bin = gray_to_bin(rd_ptr_sync_gray);
+
+  // Write pointer, binary and Gray, cleared while the link is down
+  assign wr_ptr_load = admit_s1 || !link_up;
+  assign wr_ptr_next_bin = !link_up ? '0 : wr_ptr_bin_q + FIFO_PTR_W'(admit_s1);
+
+  elb_tmr_reg #(
+      .WIDTH(FIFO_PTR_W)
+  ) u_wr_ptr (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(wr_ptr_load),
+      .d     (bin_to_gray(wr_ptr_next_bin)),
+      .q     (wr_ptr_gray_q)
+  );
+
+  elb_tmr_reg #(
+      .WIDTH(FIFO_PTR_W)
+  ) u_wr_ptr_bin (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(wr_ptr_load),
+      .d     (wr_ptr_next_bin),
+      .q     (wr_ptr_bin_q)
+  );
+
+  // Free entries for the next cycle. The admission register may then hold one more beat,
+  // so both cases are kept and the room check only picks one.
+  assign used_idle = wr_ptr_next_bin - rd_ptr_sync_bin;
+  assign used_busy = used_idle + FIFO_PTR_W'(1);
+  assign free_d = '{idle: FREE_MAX - {1'b0, used_idle}, busy: FREE_MAX - {1'b0, used_busy}};
+
+  elb_tmr_reg #(
+      .WIDTH      ($bits(free_t)),
+      .RESET_VALUE(FREE_RESET)
+  ) u_free (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (free_d),
+      .q     (free_q)
+  );
 
   // Room check, counting the beat in the admission register
-  assign used_s0 = wr_ptr_bin + FIFO_PTR_W'(admit_s1) - rd_ptr_seen_bin;
-  assign need_s0 = {1'b0, used_s0} + (FIFO_PTR_W + 1)'(align_block_len);
-  assign room_s0 = need_s0 <= ROOM_MAX;
+  assign room_idle_s0 = !free_q.idle[FREE_W-1]
+                     && (FIFO_PTR_W'(align_block_len) <= free_q.idle[FIFO_PTR_W-1:0]);
+  assign room_busy_s0 = !free_q.busy[FREE_W-1]
+                     && (FIFO_PTR_W'(align_block_len) <= free_q.busy[FIFO_PTR_W-1:0]);
+  assign room_s0 = admit_s1 ? room_busy_s0 : room_idle_s0;
 
   // Admission
   assign in_block_s0 = remain_q != '0;
@@ -152,7 +212,8 @@ module elb_fifo_wr
       .q     (chain_q)
   );
 
-  // Admission register
+  // Admission register. The beat and its tag are taken on every cycle and used only when
+  // the admit flag is set, which keeps the room check off the enable of 256 data flops.
   elb_tmr_reg #(
       .WIDTH(1)
   ) u_admit (
@@ -168,28 +229,16 @@ module elb_fifo_wr
   ) u_tag_s1 (
       .clk   (clk),
       .rst_n (rst_n),
-      .enable(admit_s0),
+      .enable(1'b1),
       .d     (tag_s0),
       .q     (tag_s1)
   );
 
   always_ff @(posedge clk) begin
-    if (admit_s0) begin
-      beat_s1 <= corr_fifo_beat;
-    end
+    beat_s1 <= corr_fifo_beat;
   end
 
-  // Write pointer and completed blocks, cleared while the link is down
-  elb_tmr_reg #(
-      .WIDTH(FIFO_PTR_W)
-  ) u_wr_ptr (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .enable(admit_s1 || !link_up),
-      .d     (link_up ? bin_to_gray(wr_ptr_bin + FIFO_PTR_W'(1)) : '0),
-      .q     (wr_ptr_gray_q)
-  );
-
+  // Completed blocks, cleared while the link is down
   elb_tmr_reg #(
       .WIDTH(FIFO_PTR_W)
   ) u_end_count (
@@ -207,7 +256,7 @@ module elb_fifo_wr
     ) u_tag (
         .clk   (clk),
         .rst_n (TAG_RST_N),
-        .enable(admit_s1 && (wr_ptr_bin[FIFO_ADDR_W-1:0] == FIFO_ADDR_W'(entry))),
+        .enable(admit_s1 && (wr_ptr_bin_q[FIFO_ADDR_W-1:0] == FIFO_ADDR_W'(entry))),
         .d     (tag_s1),
         .q     (tag_q[entry])
     );
@@ -235,7 +284,7 @@ module elb_fifo_wr
   );
 
   assign wr_ram_en = admit_s1;
-  assign wr_ram_addr = wr_ptr_bin[FIFO_ADDR_W-1:0];
+  assign wr_ram_addr = wr_ptr_bin_q[FIFO_ADDR_W-1:0];
   assign wr_ram_data = beat_s1;
   assign wr_rd_tags = tag_q;
   assign wr_rd_ptr_gray = wr_ptr_gray_q;

@@ -10,10 +10,11 @@ module elb_fifo_chk
     input logic                   access,
     input logic [ FIFO_PTR_W-1:0] own_ptr_gray,
     input logic [ FIFO_PTR_W-1:0] own_count_gray,
-    input logic [ FIFO_PTR_W-1:0] seen_ptr_gray,
+    // Peer counters at the synchronizer vote, one cycle before a side acts on them
+    input logic [ FIFO_PTR_W-1:0] sync_ptr_gray,
     // Each side uses only its own group of the ports below
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [ FIFO_PTR_W-1:0] seen_count_gray,
+    input logic [ FIFO_PTR_W-1:0] sync_count_gray,
     input logic                   stream_active,
     input logic                   block_start,
     input logic [BLOCK_LEN_W-1:0] block_len
@@ -34,6 +35,8 @@ module elb_fifo_chk
   endfunction
 
   logic                  active;
+  logic [FIFO_PTR_W-1:0] seen_ptr_gray;
+  logic [FIFO_PTR_W-1:0] seen_count_gray;
   logic [FIFO_PTR_W-1:0] own_bin;
   logic [FIFO_PTR_W-1:0] seen_bin;
   logic [FIFO_PTR_W-1:0] level;
@@ -46,6 +49,18 @@ module elb_fifo_chk
       active <= 1'b1;
     end
   end
+
+  // Peer counters as seen by the side
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_ptr_gray   <= '0;
+      seen_count_gray <= '0;
+    end else begin
+      seen_ptr_gray   <= sync_ptr_gray;
+      seen_count_gray <= sync_count_gray;
+    end
+  end
+
   assign own_bin = gray_to_bin(own_ptr_gray);
   assign seen_bin = gray_to_bin(seen_ptr_gray);
   assign level = WRITE_SIDE ? own_bin - seen_bin : seen_bin - own_bin;
