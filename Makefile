@@ -64,9 +64,9 @@ $(BUILD)/elab/%.log: FORCE
 	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
 
 # Tests: the simulator runs the top-level and unit lists, Verilator runs its subset of the top level
-VERILATOR_BUILD = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
+VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
   -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
-VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+1000 {plusargs}
 VERILATOR_FAIL_RE = %(Error|Fatal)
 TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
 
