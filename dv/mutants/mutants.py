@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""One-line RTL faults. `draw` picks lines with shuf from a seeded byte stream, half of them in
-control logic, gives each the first fault of a fixed operator list that fits (starting at a place
+"""One-line RTL faults, deliberate test bugs applied only to copies of the sources. `draw` picks
+lines with shuf from a seeded byte stream, half of them in control logic (outside the --data files,
+or by a name pattern when none are given), gives each the first fault of a fixed operator list that fits (starting at a place
 set by the row number) and appends the rows to the table. `apply` copies the sources into a
 folder with one row's fault applied and writes that row's catching test as a one-line list. The
 test column reads '<bench> <test> <variant> <seed> [plusargs]', where bench is top or a unit folder."""
@@ -45,6 +46,11 @@ OPERATORS = [
     ("bitand", swap(" & ", " | ")),
     ("bitor", swap(" | ", " & ")),
     ("not", regex(r"!(?!=)", "")),
+    ("add", swap(" + ", " - ")),
+    ("sub", swap(" - ", " + ")),
+    ("shift", regex(r"(>>>?|<<) (\d+)\b", lambda m: f"{m.group(1)} {int(m.group(2)) + 1}")),
+    ("xor", swap(" ^ ", " | ")),
+    ("invert", regex(r"~(?=[\w(])", "")),
 ]
 
 
@@ -99,6 +105,8 @@ def draw(args):
 
     def is_control(entry):
         path, number = entry.rsplit(":", 1)
+        if args.data:
+            return path not in args.data
         return bool(CONTROL.search(Path(path).read_text().splitlines()[int(number) - 1]))
 
     control = [c for c in pool if is_control(c)]
@@ -162,6 +170,8 @@ def main():
     draw_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--data", action="append",
+                             help="a sample datapath file; lines elsewhere count as control logic")
     draw_parser.add_argument("files", nargs="+")
     apply_parser = commands.add_parser("apply")
     apply_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
