@@ -106,16 +106,17 @@ task automatic reset_adc(elb_env env, bit long_pulse, bit ready_low);
       env.wait_sys(40 + $urandom_range(20));
     end
 
-    // No pulse in the beats still in the pipeline at the reset or in its release window
-    if (!long_pulse) strv_wait_pulse_free(env, 12, 20);
+    // No pulse in the beats still in the datapath when the reset asserts, since the spec
+    // does not say to the beat which of them reached the aligner; pulses in reset and in
+    // the release window are ignored by rule and allowed
+    strv_wait_pulse_free(env, 0, 20);
     #($urandom_range(6000) * 1ps);
     reset_beats.push_back(env.conv.next_beat());
     lock_index.push_back(env.frame_model.lock_beats.size());
     env.set_adc_reset(1'b1);
     if (long_pulse) begin
       env.wait_adc(300);
-      strv_wait_pulse_free(env, 12, 20);
-      #($urandom_range(6000) * 1ps);
+      #($urandom_range(12000) * 1ps);
     end else begin
       #(12.5ns);
     end
