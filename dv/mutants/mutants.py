@@ -115,7 +115,7 @@ def draw(args):
     picked = shuffled(control, args.seed, half) + shuffled(data, args.seed, args.count - half)
     for entry in picked:
         path, number = entry.rsplit(":", 1)
-        index = len(rows) + 1
+        index = max((int(row["id"][1:]) for row in rows), default=0) + 1
         old = Path(path).read_text().splitlines()[int(number) - 1]
         kind, new = mutate(old, index)
         rows.append({"id": f"M{index:03d}", "file": path, "line": number, "kind": kind,
