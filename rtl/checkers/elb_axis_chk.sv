@@ -13,6 +13,7 @@ module elb_axis_chk
 );
 
   logic active;
+  logic enabled;
   logic transfer;
   logic abort_start;
   logic in_block_q;
@@ -29,6 +30,10 @@ module elb_axis_chk
       active <= 1'b1;
     end
   end
+
+  // The reset level counts as well. A reset that is already low at time 0 has no falling
+  // edge, so until the first clock edge active still holds its initial value.
+  assign enabled = rst_n && active;
   assign transfer = tvalid && tready;
   assign abort_start = stream_abort && !abort_q;
 
@@ -63,10 +68,10 @@ module elb_axis_chk
 
   // Handshake
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!active) tvalid && !tready |=> tvalid);
+  assert property (@(posedge clk) disable iff (!enabled) tvalid && !tready |=> tvalid);
 
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!active) tvalid && !tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!enabled) tvalid && !tready |=> $stable(
       tdata
   ) && $stable(
       tuser
@@ -76,12 +81,12 @@ module elb_axis_chk
 
   // Framing
   a_start_has_user :
-  assert property (@(posedge clk) disable iff (!active) transfer && !in_block_q |-> tuser);
+  assert property (@(posedge clk) disable iff (!enabled) transfer && !in_block_q |-> tuser);
 
   a_user_outside_block :
-  assert property (@(posedge clk) disable iff (!active) transfer && tuser |-> !in_block_q);
+  assert property (@(posedge clk) disable iff (!enabled) transfer && tuser |-> !in_block_q);
 
   a_last_inside_block :
-  assert property (@(posedge clk) disable iff (!active) transfer && tlast |-> in_block_q || tuser);
+  assert property (@(posedge clk) disable iff (!enabled) transfer && tlast |-> in_block_q || tuser);
 
 endmodule

@@ -35,6 +35,7 @@ module elb_fifo_chk
   endfunction
 
   logic                  active;
+  logic                  enabled;
   logic [FIFO_PTR_W-1:0] seen_ptr_gray;
   logic [FIFO_PTR_W-1:0] seen_count_gray;
   logic [FIFO_PTR_W-1:0] own_bin;
@@ -49,6 +50,10 @@ module elb_fifo_chk
       active <= 1'b1;
     end
   end
+
+  // The reset level counts as well. A reset that is already low at time 0 has no falling
+  // edge, so until the first clock edge active still holds its initial value.
+  assign enabled = rst_n && active;
 
   // Peer counters as seen by the side
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,41 +72,41 @@ module elb_fifo_chk
 
   // Gray counters move by one bit while the link is up
   a_ptr_one_bit :
-  assert property (@(posedge clk) disable iff (!active) link_up && $past(
+  assert property (@(posedge clk) disable iff (!enabled) link_up && $past(
       link_up
   ) |-> $onehot0(
       own_ptr_gray ^ $past(own_ptr_gray)
   ));
 
   a_count_one_bit :
-  assert property (@(posedge clk) disable iff (!active) link_up && $past(
+  assert property (@(posedge clk) disable iff (!enabled) link_up && $past(
       link_up
   ) |-> $onehot0(
       own_count_gray ^ $past(own_count_gray)
   ));
 
   a_level_in_range :
-  assert property (@(posedge clk) disable iff (!active) link_up |-> level <= DEPTH);
+  assert property (@(posedge clk) disable iff (!enabled) link_up |-> level <= DEPTH);
 
   if (WRITE_SIDE) begin : gen_write
     a_no_write_when_full :
-    assert property (@(posedge clk) disable iff (!active) access && link_up |-> level < DEPTH);
+    assert property (@(posedge clk) disable iff (!enabled) access && link_up |-> level < DEPTH);
 
     a_block_len_legal :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         block_start |-> (block_len != '0) && (block_len <= LEN_MAX));
   end else begin : gen_read
     a_no_read_when_empty :
-    assert property (@(posedge clk) disable iff (!active) access |-> level != '0);
+    assert property (@(posedge clk) disable iff (!enabled) access |-> level != '0);
 
     // A block leaves only once released, and is released as soon as the rule allows
     a_release_rule :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         access && !stream_active
         |-> (level >= FILL_LEVEL) || (seen_count_gray != own_count_gray));
 
     a_release_taken :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         link_up && !stream_active && (level != '0)
         && ((level >= FILL_LEVEL) || (seen_count_gray != own_count_gray))
         |=> !link_up || stream_active || $past(
