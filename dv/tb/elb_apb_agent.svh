@@ -56,6 +56,15 @@ class elb_apb_agent;
     vif.pwdata = '0;
     vif.pstrb = '0;
     vif.pprot = '0;
+    // One simulator drives a clocking output only when its own copy changes, and that copy starts
+    // from the random pin value, so the idle values go through the clocking block as well
+    vif.cb.psel <= 1'b0;
+    vif.cb.penable <= 1'b0;
+    vif.cb.pwrite <= 1'b0;
+    vif.cb.paddr <= '0;
+    vif.cb.pwdata <= '0;
+    vif.cb.pstrb <= '0;
+    vif.cb.pprot <= '0;
   endfunction
 
   // Cycle counter, reset watcher and protocol check

@@ -65,10 +65,11 @@ class elb_env;
     $error("%s", msg);
   endfunction
 
-  // Idle inputs and both resets asserted, at time zero
+  // Idle inputs at time zero; the resets are asserted 1 ps later so that they have a falling
+  // edge even where a random initial value already put them low
   function void init();
-    adc_vif.rst_n = 1'b0;
-    sys_vif.rst_n = 1'b0;
+    adc_vif.rst_n = 1'b1;
+    sys_vif.rst_n = 1'b1;
     adc_vif.sample = '0;
     adc_vif.over_range = '0;
     adc_vif.frame_sync = 1'b0;
@@ -79,6 +80,9 @@ class elb_env;
   task start();
     if (started) return;
     started = 1'b1;
+    #1ps;
+    adc_vif.rst_n = 1'b0;
+    sys_vif.rst_n = 1'b0;
     conv.run();
     axis.run();
     apb.start();

@@ -402,7 +402,11 @@ class elb_regs_test;
       end
     end else if (item.rdata != model.read_value(item.addr)) begin
       fail($sformatf(
-           "%s: 0x%08h, expected 0x%08h or pslverr", what, item.rdata, model.read_value(item.addr)));
+           "%s: 0x%08h, expected 0x%08h or pslverr",
+           what,
+           item.rdata,
+           model.read_value(item.addr)
+           ));
     end
   endfunction
 
@@ -1118,7 +1122,9 @@ class elb_regs_test;
       check_first_access(first, 1'b1, "");
       wait_conv_ready("reset during access");
       // Every converter register is back at its reset value
-      foreach (model.regs[i]) if (model.regs[i].conv_side) read_check(alias_of(model.regs[i].addr));
+      foreach (model.regs[i]) begin
+        if (model.regs[i].conv_side) read_check(alias_of(model.regs[i].addr));
+      end
     end
     $display("%s: converter reset across an access, %0d refused, %0d completed", cfg.test_name,
              refused, completed);
@@ -1405,7 +1411,7 @@ class elb_regs_test;
       adc_cycles(16);
       read_raw(REG_FRAME_STATUS, data, slverr);
       if (slverr || data[1:0] != 2'd2)
-        fail($sformatf("FRAME_STATUS 0x%08h after a zero-strobe FRAME_CFG write while locked", data));
+        fail($sformatf("FRAME_STATUS 0x%08h after a zero-strobe FRAME_CFG write", data));
     end
 
     // Control: the same value with full strobes restarts alignment at the next block boundary.
@@ -1419,7 +1425,7 @@ class elb_regs_test;
     adc_cycles(48);
     read_raw(REG_FRAME_STATUS, data, slverr);
     if (slverr || data[1:0] == 2'd2)
-      fail($sformatf("FRAME_STATUS 0x%08h one block after a full FRAME_CFG write while locked", data));
+      fail($sformatf("FRAME_STATUS 0x%08h one block after a full FRAME_CFG write", data));
     wait_locked("relock after the FRAME_CFG write");
 
     // Losing the train while locked raises the frame alarm
