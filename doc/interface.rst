@@ -631,6 +631,12 @@ of each kind, below the variant top's instance ``u_tiadc``.
    * - alarms and mask
      - ``u_apb_regs.u_alarm``, ``u_apb_regs.u_alarm_mask``
 
+Every signal that crosses between the domains (FIFO pointers, reset link
+flags, bridge and mailbox handshakes) passes through three synchronizers, one
+per copy, and is voted on arrival. Each synchronizer is an ``elb_sync``
+instance with the flops ``meta_q`` and ``sync_q``, so an upset in any one of
+them is outvoted as well.
+
 The reset synchronizer of copy i in each domain is
 ``u_adc_reset_sync.gen_copy[i].u_sync`` or
 ``u_sys_reset_sync.gen_copy[i].u_sync``, with its output flop ``sync_q``.
