@@ -29,7 +29,7 @@ include syn/synth.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test synth mutant tools-check clean
+.PHONY: ci lint elab test synth mutant mutants tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
@@ -104,9 +104,19 @@ mutant:
 	  if [ $$status = 1 ]; then echo "$(ID) killed"; \
 	  elif [ $$status = 0 ]; then echo "$(ID) survived"; exit 1; else exit $$status; fi
 
-# CI runs all three checks and fails if any failed
+# Every row of the mutant table that is not waived must be killed by its test
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@python3 dv/mutants/mutants.py list | xargs -P $(JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory mutant ID={} > $(BUILD)/mutants/{}.log 2>&1; echo "{} $$?"' \
+	  | sort > $(BUILD)/mutants/summary.txt
+	@awk '$$2 == 0 { killed++ } $$2 != 0 { print "mutant " $$1 " not killed, see $(BUILD)/mutants/" $$1 ".log"; bad++ } \
+	  END { print killed + 0 " mutants killed, " bad + 0 " not killed"; exit bad > 0 || killed == 0 }' \
+	  $(BUILD)/mutants/summary.txt
+
+# CI runs the checks and fails if any failed
 ci:
-	@status=0; for target in lint test elab; do $(MAKE) -k --no-print-directory $$target || status=1; done; \
+	@status=0; for target in lint test elab mutants; do $(MAKE) -k --no-print-directory $$target || status=1; done; \
 	  exit $$status
 
 tools-check:

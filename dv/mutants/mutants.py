@@ -15,7 +15,7 @@ import sys
 import tempfile
 from pathlib import Path
 
-HEADER = ["id", "file", "line", "kind", "old", "new", "test"]
+HEADER = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|enable|lock|count|start|end|last|user|"
                      r"full|empty|drop|req|ack|alarm|sticky|toggle)\w*", re.IGNORECASE)
 ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w.\[\]:+\-{}, ]+?\s*(<=|=)\s*")
@@ -119,7 +119,7 @@ def draw(args):
         old = Path(path).read_text().splitlines()[int(number) - 1]
         kind, new = mutate(old, index)
         rows.append({"id": f"M{index:03d}", "file": path, "line": number, "kind": kind,
-                     "old": old.strip(), "new": new.strip(), "test": "-"})
+                     "old": old.strip(), "new": new.strip(), "test": "-", "waiver": ""})
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, HEADER, delimiter="\t", lineterminator="\n")
         writer.writeheader()
@@ -163,6 +163,13 @@ def apply(args):
     return 0
 
 
+def listing(args):
+    for row in read_table(args.table):
+        if not row.get("waiver"):
+            print(row["id"])
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -178,8 +185,10 @@ def main():
     apply_parser.add_argument("--copy", action="append", help="folders to copy (rtl and dv by default)")
     apply_parser.add_argument("id")
     apply_parser.add_argument("out")
+    list_parser = commands.add_parser("list", help="the rows that are not waived")
+    list_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else apply(args)
+    return {"draw": draw, "apply": apply, "list": listing}[args.command](args)
 
 
 if __name__ == "__main__":

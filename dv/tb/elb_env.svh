@@ -124,7 +124,9 @@ class elb_env;
     tb_ram_write_t item;
     forever begin
       @(probe_vif.mon_cb);
-      if (record_ram_writes && probe_vif.mon_cb.ram_wr_en === 1'b1) begin
+      // Writes are only counted out of reset: from a random start the write enable can read
+      // high on the first edge, before the reset has reached every copy
+      if (record_ram_writes && adc_vif.rst_n === 1'b1 && probe_vif.mon_cb.ram_wr_en === 1'b1) begin
         item.edge_number = probe_vif.mon_cb.edge_count;
         item.data = probe_vif.mon_cb.ram_wr_data;
         ram_writes.push_back(item);
