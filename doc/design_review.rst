@@ -45,7 +45,8 @@ First review
      - 27 taps with three-digit taps (error 0.0194 rad/sample, about
        -74 dBc). 23 taps missed the 3 dB margin once quantized.
      - ``dv/model/gen_diff_table.py`` reports the error of the quantized
-       table. The spur run waits for the estimator.
+       table, and ``dp_float`` bounds the GOS correction error against an
+       ideal derivative to 1 LSB. The spur run waits for the estimator.
    * - DR-5
      - Sub-converter 0 at +3% and k at -3% needs g_k = 1.062, outside the
        clamp.
@@ -70,14 +71,14 @@ First review
      - medium
      - L and M are latched at the anchor. A write while locked drops lock at
        the next block boundary.
-     - ``stream_cfg_write_mid_block``
+     - ``stream_cfg_midblock``, ``stream_cfg_midblock_full_rate`` and ``stream_overlap_relock``
    * - DR-9
      - A gain step between beats n and n+1 changes the values that lane 15
        of beat n reads across the boundary.
      - medium
      - Each sample is corrected once with its own beat's g and o, d uses those
        values, and s_k travels with the output beat.
-     - ``dp_coef_write_traffic``
+     - ``dp_coef_writes``, ``dp_writes_backpressure`` and ``regs_coef_switch``
    * - DR-10
      - A short ``sys_rst_n`` clears the read pointer while the writer still
        holds 37, and stale beats stream out. ``adc_rst_n`` alone drops
@@ -91,7 +92,7 @@ First review
        ``axis_tlast`` early for every later block.
      - high
      - All control state is triplicated, tags in three flop copies.
-     - ``upset_*``
+     - ``upset_tmr_all`` and ``upset_sync_copies``
    * - DR-12
      - A short ``sys_rst_n`` after an acknowledged read lets the next access
        complete on the stale acknowledge. Toggles at 1 raise false alarms
@@ -99,7 +100,7 @@ First review
      - medium
      - Transaction tag, a reset handshake on the bridge, and a silent first
        mailbox copy.
-     - ``regs_sys_reset_after_read`` and ``regs_no_alarm_from_reset``
+     - ``regs_sys_reset`` (stale acknowledge) and ``regs_adc_reset``, ``regs_sys_reset`` and the ``reset_*`` tests (no alarm from a reset)
 
 Second review
 -------------
@@ -128,14 +129,14 @@ Second review
      - The payload sits in flops that ``sys_rst_n`` does not clear, and after
        a system reset no access starts until the converter end confirms the
        old one has ended.
-     - ``regs_sys_reset_during_write``
+     - ``regs_sys_reset`` (short system reset during a converter-side write) and ``reset_sys_apb``
    * - SR-3
      - Two events of one kind in adjacent cycles flip the event toggle twice
        between mailbox copies, so no alarm is raised.
      - medium
      - A pending bit per event, and at most one toggle flip per
        acknowledged copy.
-     - ``regs_adjacent_events``
+     - ``regs_alarms`` (two to four events in adjacent cycles)
    * - SR-4
      - Clipping bursts of 100 beats in 1,500 leave the loops ungated for
        most of the time, so coefficients wander about 12 steps in 2^20
@@ -150,4 +151,4 @@ Second review
      - medium
      - Snapshot writes are range-checked like coefficients, and values
        restored from a snapshot are clamped.
-     - ``regs_pslverr``. The restore clamp waits for the estimator.
+     - ``regs_clamps``. The restore clamp waits for the estimator.

@@ -104,16 +104,27 @@ seed. ``make test`` runs every line in the simulator and the lines of
      - ``reset_adc_*``, ``reset_sys_*``
      - each reset alone, one cycle and long, in traffic and with
        ``axis_tready`` low, then an access in the first cycle after (DR-10)
+   * - 
+     - ``stream_underflow``, ``stream_overlap_relock``
+     - an underflow provoked by stopping ``adc_clk`` inside a released block,
+       and lock regained inside a block that is still being written
+   * - resets
+     - ``reset_adc_release_edges``, ``reset_sys_apb``
+     - the first pulse that can anchor after a converter reset, and APB
+       accesses during and right after a system reset
    * - upsets
-     - ``upset_tmr_all``, ``upset_reset_sync``
-     - one bit of one copy of every protected register, and one copy of each
-       reset synchronizer, with an unchanged stream and register reads
-       (DR-11)
+     - ``upset_tmr_all``, ``upset_reset_sync``, ``upset_sync_copies``
+     - one bit of one copy of every protected register, of each reset
+       synchronizer and of each crossing synchronizer, with an unchanged
+       stream and register reads (DR-11, SR-1)
    * - registers
      - ``regs_reset_values``, ``regs_map_scan``, ``regs_rw_random``,
        ``regs_clamps``
      - every register's reset value, access type, strobes and error cases,
        including snapshot clamps
+   * - 
+     - ``regs_strobes``
+     - zero-strobe writes and write-one-to-clear with partial strobes
    * - 
      - ``regs_alarms``
      - sticky alarms, mask, ``alarm_irq``, status, and events in adjacent
@@ -126,6 +137,40 @@ seed. ``make test`` runs every line in the simulator and the lines of
      - ``regs_coef_switch``
      - an APB coefficient write changes the output at the beat the
        specification names
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the sources and runs the row's test, which must fail. The rows are deliberate
+test bugs, drawn once over the units' lines, half in the sample datapath and
+half in the control logic. Two rows are waived in the table with their
+reasons: one is equivalent (both versions elaborate to the same netlist), and
+one changes a reset value that is overwritten on the first clock.
+
+Planned
+-------
+
+These tests wait for the units that are not in this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Planned test
+   * - DR-1
+     - one known mismatch per loop, the coefficient must move the right way
+       within a few windows
+   * - DR-2, DR-5
+     - convergence within 2^21 samples on several seeds, including the worst
+       mismatch corners, with no runaway
+   * - DR-3, DR-4
+     - spur run after 2^26 samples, 16,384-point FFT of held output
+   * - DR-6, SR-4
+     - over-range at 1 in 16, 1 in 15, random bursts and 100 beats in every
+       1,500: at most 4 steps in 2^20 samples, alarm within 4,096 cycles
+   * - SR-5
+     - a snapshot corrupted in the store is clamped when restored
 
 Results are in the known issues page and in the README, each with the make
 target that produced it.

@@ -82,6 +82,44 @@ module elb_upset_reset_tap (
   end
 endmodule
 
+// Crossing synchronizer upset: one bit of meta_q (copy 0) or sync_q (copy 1) inverted for
+// one cycle. The bit's value before the flip is left in upset_old_bit, and a flop that
+// did not hold the flipped value counts in upset_missed.
+module elb_upset_sync_tap #(
+    parameter int unsigned WIDTH = 1
+) (
+    input logic clk
+);
+  import elb_tb_pkg::*;
+
+  int id;
+  logic [WIDTH-1:0] flipped;
+
+  initial id = upset_register($sformatf("%m"), WIDTH, UPSET_SYNC);
+
+  always begin
+    @(upset_go);
+    if (upset_target == id) begin
+      @(posedge clk);
+      #1;
+      if (upset_copy == 0) begin
+        upset_old_bit = elb_sync.meta_q[upset_bit];
+        flipped = elb_sync.meta_q ^ (WIDTH'(1) << upset_bit);
+        force elb_sync.meta_q = flipped;
+      end else begin
+        upset_old_bit = elb_sync.sync_q[upset_bit];
+        flipped = elb_sync.sync_q ^ (WIDTH'(1) << upset_bit);
+        force elb_sync.sync_q = flipped;
+      end
+      @(negedge clk);
+      if ((upset_copy == 0 ? elb_sync.meta_q : elb_sync.sync_q) !== flipped) upset_missed++;
+      if (upset_copy == 0) release elb_sync.meta_q;
+      else release elb_sync.sync_q;
+      upset_done++;
+    end
+  end
+endmodule
+
 // Converter clock stop for the underflow test: the clock is forced low just after a
 // falling edge, so no edge is shortened, and runs on from the generator when released
 module strv_adc_clock_tap;
@@ -102,13 +140,15 @@ endmodule
 
 bind elb_tmr_reg elb_upset_tmr_tap #(.WIDTH(WIDTH)) u_upset_tap (.clk(clk));
 bind elb_reset_sync elb_upset_reset_tap u_upset_tap (.clk(clk));
+bind elb_sync elb_upset_sync_tap #(.WIDTH(WIDTH)) u_upset_sync_tap (.clk(clk));
 bind tb_elb_tiadc strv_adc_clock_tap u_strv_adc_clock_tap ();
 
 `else
 
 typedef enum int {
   UPSET_TMR,
-  UPSET_RESET_SYNC
+  UPSET_RESET_SYNC,
+  UPSET_SYNC
 } upset_kind_e;
 
 // Site registry, filled by the taps at time zero
@@ -121,6 +161,8 @@ int upset_target = -1;
 int unsigned upset_copy;
 int unsigned upset_bit;
 int unsigned upset_done;
+logic upset_old_bit;
+int unsigned upset_missed;
 event upset_go;
 
 function automatic int upset_register(string path, int unsigned width, upset_kind_e kind);
@@ -246,6 +288,148 @@ task automatic upset_sweep(elb_env env, upset_kind_e kind, string words[$], int 
     env.fail("strv: the framing model saw lock changes; stimulus error");
 endtask
 
+typedef class elb_regs_test;
+
+// Register traffic through the bridge and mailbox while the synchronizers take upsets:
+// random reads and writes of the converter-side registers, each checked against the model
+task automatic upset_register_traffic(elb_regs_test regs, ref bit running,
+                                      output int unsigned accesses);
+  elb_reg_info_t targets[$];
+  elb_reg_info_t info;
+  accesses = 0;
+  foreach (regs.model.regs[i]) begin
+    info = regs.model.regs[i];
+    if (info.conv_side && !info.volatile_value) targets.push_back(info);
+  end
+  while (running) begin
+    info = targets[$urandom_range(targets.size() - 1)];
+    // FRAME_CFG is only read, so the framing stays put
+    if (info.name == "FRAME_CFG" || $urandom_range(2) == 0) begin
+      regs.read_check(regs.alias_of(info.addr));
+    end else begin
+      regs.write_check(regs.alias_of(info.addr), regs.pick_value(info),
+                       regs.pick_strobes());
+      regs.read_check(regs.alias_of(info.addr));
+      accesses++;
+    end
+    accesses++;
+    regs.sys_cycles($urandom_range(6));
+  end
+endtask
+
+// Every elb_sync instance takes many single-bit upsets in meta_q or sync_q, spread over a
+// run at full input rate with random backpressure and register traffic
+task automatic upset_sync_copies(elb_env env);
+  elb_regs_test regs;
+  int sites[$];
+  int plan[$];
+  int unsigned hits[int];
+  int unsigned per_site;
+  int unsigned pointer_sites;
+  int unsigned pointer_rises;
+  int unsigned pointer_falls;
+  int unsigned applied;
+  int unsigned accesses;
+  int unsigned len;
+  int unsigned blocks;
+  bit running;
+  bit [31:0] value;
+  int setting;
+  string none[$];
+
+  per_site = 24;
+  if ($value$plusargs("UPSET_PER_SITE=%d", setting)) per_site = setting;
+  len = $urandom_range(BLOCK_LEN_MAX, 4);
+  blocks = $urandom_range(4, 1);
+  $display("upv: L %0d, M %0d, %0d upsets per synchronizer", len, blocks, per_site);
+
+  // Full rate, and the reader keeps ahead of the writer on average, so nothing may drop
+  strv_setup(env, len, blocks);
+  env.sb.drops_forbidden = 1'b1;
+  strv_ready(env, $urandom_range(96, 90));
+  regs = new(env);
+  regs.start_sampler();
+  regs.model.conv_linked();
+  regs.model.apply_write(REG_FRAME_CFG, elb_frame_model::cfg_pack(len, blocks), 4'hF);
+  void'(strv_start_train(env, len * blocks));
+  strv_wait_lock(env, 8 * len * blocks + 64);
+  env.wait_adc(200);
+  strv_check_alarms(env, 1'b0, 1'b0, "before the upsets");
+  regs.irq_allowed = 1'b0;
+
+  upset_find(UPSET_SYNC, none, sites);
+  $display("upv: %0d upset sites registered, %0d synchronizers", upset_paths.size(),
+           sites.size());
+  if (sites.size() == 0) env.fail("upv: no elb_sync instance found; the taps are not bound");
+  pointer_sites = 0;
+  foreach (sites[i]) begin
+    hits[sites[i]] = 0;
+    if (upset_widths[sites[i]] == FIFO_PTR_W) pointer_sites++;
+    if ($test$plusargs("UPSET_LIST"))
+      $display("upv: site %s width %0d", upset_paths[sites[i]], upset_widths[sites[i]]);
+    repeat (per_site) plan.push_back(sites[i]);
+  end
+  if (sites.size() != 0 && pointer_sites == 0)
+    env.fail("upv: no synchronizer of pointer width found");
+  plan.shuffle();
+
+  // Upsets and register traffic side by side. Each upset has left every flop before the
+  // next one starts, so two copies of one signal are never wrong together.
+  pointer_rises = 0;
+  pointer_falls = 0;
+  upset_missed = 0;
+  running = 1'b1;
+  fork
+    begin
+      foreach (plan[i]) begin
+        applied = upset_done;
+        upset_inject(plan[i], $urandom_range(1), $urandom);
+        if (upset_done == applied) begin
+          env.fail($sformatf("upv: upset of %s not applied", upset_paths[plan[i]]));
+        end else begin
+          hits[plan[i]]++;
+          if (upset_widths[plan[i]] == FIFO_PTR_W) begin
+            if (upset_old_bit === 1'b0) pointer_rises++;
+            else if (upset_old_bit === 1'b1) pointer_falls++;
+          end
+        end
+        env.wait_adc(4 + $urandom_range(6));
+      end
+      running = 1'b0;
+    end
+    upset_register_traffic(regs, running, accesses);
+  join
+  $display("upv: %0d upsets, on the pointers %0d from 0 to 1 and %0d from 1 to 0, %0d register accesses",
+           plan.size(), pointer_rises, pointer_falls, accesses);
+
+  foreach (sites[i]) begin
+    if (hits[sites[i]] == 0)
+      env.fail($sformatf("upv: no upset landed in %s", upset_paths[sites[i]]));
+  end
+  if (pointer_sites != 0 && (pointer_rises == 0 || pointer_falls == 0))
+    env.fail("upv: the pointer synchronizers did not see both flip directions");
+  if (upset_missed != 0) env.fail($sformatf("upv: %0d forced flops did not hold the flip", upset_missed));
+  if (accesses == 0) env.fail("upv: no register access during the upsets");
+
+  // Registers and alarms after the upsets, then the stream against the model
+  env.wait_adc(200);
+  foreach (regs.model.regs[i]) begin
+    if (regs.model.regs[i].conv_side && !regs.model.regs[i].volatile_value)
+      regs.read_check(regs.model.regs[i].addr, {"after the upsets ", regs.model.regs[i].name});
+  end
+  strv_read(env, REG_ALARM_MASK, value);
+  if (value !== regs.model.get("ALARM_MASK"))
+    env.fail($sformatf("upv: ALARM_MASK 0x%08h after the upsets", value));
+  strv_check_alarms(env, 1'b0, 1'b0, "after the upsets");
+  regs.check_irq("after the upsets ");
+  regs.irq_allowed = 1'b1;
+  strv_finish(env);
+  if (env.frame_model.frame_alarms != 1 || env.frame_model.lock_beats.size() != 1)
+    env.fail("upv: the framing model saw lock changes; stimulus error");
+  if (env.frame_model.accepted_blocks < 20)
+    env.fail($sformatf("upv: only %0d blocks on the stream", env.frame_model.accepted_blocks));
+endtask
+
 task automatic upset_run_test(string name, elb_env env, output bit known);
   string none[$];
   known = 1'b1;
@@ -253,6 +437,7 @@ task automatic upset_run_test(string name, elb_env env, output bit known);
   case (name)
     "upset_tmr_all": upset_sweep(env, UPSET_TMR, none, 100000);
     "upset_reset_sync": upset_sweep(env, UPSET_RESET_SYNC, none, 100000);
+    "upset_sync_copies": upset_sync_copies(env);
     default: known = 1'b0;
   endcase
 endtask
