@@ -54,4 +54,22 @@ the tool behind each step.
 
 ## Measured results
 
-Results are filled in from the make targets that measure them.
+| Result | GOS | GO | Measured by |
+|---|---|---|---|
+| Input-to-FIFO latency (converter cycles), specification limit 14 | 12 | 7 | `make test` (`dp_latency`) |
+| Largest correction error against the floating-point model | 0.22 LSB | 0.05 LSB | `make test` (`dp_float`) |
+| Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | +0.58 ns | +3.02 ns | `make synth` |
+| Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +0.62 ns | +1.33 ns | `make synth` |
+| Cells after synthesis | 134,525 | 31,658 | `make synth` |
+| Area after synthesis, with the eight SRAM macros | 2.19 mm² | 0.92 mm² | `make synth` |
+| Triplicated registers kept as three copies | 134 (2,412 flops) | 126 (2,025 flops) | `make synth` |
+
+Every test line in `dv/tests/*.list` passes in the simulator, and the lines
+of `dv/tests/verilator.list` pass in Verilator from a random initial state
+(`make test`). Lint and the elaboration check are clean for both variants
+(`make lint`, `make elab`). Of the 30 rows of the mutant table, 28 are killed
+by their tests and two are waived with a reason in the table (`make mutants`).
+
+The slack figures are from synthesis with ideal clocks and wire estimates by
+fan-out. No layout, hold check, fast corner, equivalence check or gate-level
+simulation has been run yet.
