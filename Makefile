@@ -18,7 +18,7 @@ TB_FILES ?= dv/tb/tb.f
 TB_TOP := tb_elb_tiadc
 TESTS ?= dv/tests
 UNITS ?= dv/unit
-TOP_LISTS := $(filter-out %/verilator.list %/known_issues.list,$(sort $(wildcard $(TESTS)/*.list)))
+TOP_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(TESTS)/*.list)))
 
 empty :=
 space := $(empty) $(empty)
@@ -29,7 +29,7 @@ include syn/synth.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test synth mutant mutants tools-check clean
+.PHONY: ci lint elab test synth pnr mutant mutants tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
@@ -63,7 +63,8 @@ $(BUILD)/elab/%.log: FORCE
 	$(ELAB_RUN) --top elb_tiadc_$* -f rtl/elb_tiadc_$*.f > $@ 2>&1 || { cat $@; exit 1; }
 	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
 
-# Tests: the simulator runs the top-level and unit lists, Verilator runs its subset of the top level
+# Tests: the simulator runs the top-level and unit lists, Verilator runs the top-level lists again
+# from a random initial state
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
   -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
 VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+1000 {plusargs}
@@ -75,7 +76,7 @@ test:
 	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
 	  --units $(UNITS) --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
 	@$(RUN_TESTS) run --out $(BUILD)/test/verilator $(TEST_OPTIONS) \
-	  --bench top,$(TB_TOP),$(TB_FILES),$(TESTS)/verilator.list \
+	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
 	  --build-cmd '$(VERILATOR_BUILD)' --run-cmd '$(VERILATOR_RUN)' --fail-re '$(VERILATOR_FAIL_RE)' || true
 	@$(RUN_TESTS) summary $(BUILD)/test/sim $(BUILD)/test/verilator
 
@@ -91,6 +92,24 @@ synth-%:
 	  $(SYN_RUN) > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	python3 syn/tmr_count.py $(BUILD)/synth/$*/elb_tiadc_$*.v --top elb_tiadc_$* | tee $(BUILD)/synth/$*/tmr.txt
 	@cat $(BUILD)/synth/$*/report.txt
+
+# Layout of each variant by the router under the OpenROAD flow (syn/pnr/), then its checks: every
+# net routed, no router DRC violation, no negative setup or hold slack at either corner. Not in CI.
+pnr: $(VARIANTS:%=pnr-%)
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) --no-print-directory synth-$*
+	@mkdir -p $(BUILD)/pnr/$*
+	$(PNR_RUN) WORK_HOME=$(abspath $(BUILD)/pnr/$*) PNR_VARIANT=$* \
+	  PNR_NETLIST=$(abspath $(BUILD)/synth/$*/elb_tiadc_$*.v) finish > $(BUILD)/pnr/$*/flow.log 2>&1 \
+	  || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	rm -f $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt
+	$(PNR_RUN) WORK_HOME=$(abspath $(BUILD)/pnr/$*) PNR_VARIANT=$* \
+	  PNR_NETLIST=$(abspath $(BUILD)/synth/$*/elb_tiadc_$*.v) run RUN_SCRIPT=$(abspath syn/pnr/check.tcl) \
+	  RUN_LOG_NAME_STEM=pnr_check > $(BUILD)/pnr/$*/check.log 2>&1 || true
+	@cat $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt
+	@tail -1 $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt | grep -qx 'pnr check: pass'
 
 # One mutant of dv/mutants/mutants.tsv, applied to a copy of rtl/ and dv/ and run against its test
 mutant:
@@ -116,7 +135,7 @@ mutants:
 
 # CI runs the checks and fails if any failed
 ci:
-	@status=0; for target in lint test elab mutants; do $(MAKE) -k --no-print-directory $$target || status=1; done; \
+	@status=0; for target in lint elab mutants test; do $(MAKE) -k --no-print-directory $$target || status=1; done; \
 	  exit $$status
 
 tools-check:
@@ -127,4 +146,4 @@ tools-check:
 FORCE:
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/pnr

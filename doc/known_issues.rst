@@ -63,8 +63,8 @@ Checks not run
    * - line and branch coverage, formal proofs
      - these CI steps start once every unit runs at the top level
    * - random initial state in the simulator
-     - the Verilator runs of ``dv/tests/verilator.list`` start from a random
-       state. The simulator runs start from X with four-state checks.
+     - every test also runs in Verilator from a random initial state. The
+       simulator runs start from X with four-state checks.
 
 Accepted weaknesses
 -------------------

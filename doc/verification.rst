@@ -61,8 +61,8 @@ Tests
 -----
 
 The test lists are ``dv/tests/*.list``, one run per line with its variant and
-seed. ``make test`` runs every line in the simulator and the lines of
-``dv/tests/verilator.list`` in Verilator with a random initial state.
+seed. ``make test`` runs every line in the simulator, starting from X, and again in
+Verilator, starting from a random initial state.
 
 .. list-table::
    :header-rows: 1

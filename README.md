@@ -48,9 +48,9 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Use
 
-The test command is `make ci`, which runs `make lint`, `make test` and
-`make elab`. `make synth` synthesizes both variants. `tools/README.rst` names
-the tool behind each step.
+The test command is `make ci`, which runs `make lint`, `make elab`,
+`make mutants` and `make test`. `make synth` synthesizes both variants.
+`tools/README.rst` names the tool behind each step.
 
 ## Measured results
 
@@ -64,9 +64,8 @@ the tool behind each step.
 | Area after synthesis, with the eight SRAM macros | 2.19 mm² | 0.92 mm² | `make synth` |
 | Triplicated registers kept as three copies | 134 (2,412 flops) | 126 (2,025 flops) | `make synth` |
 
-Every test line in `dv/tests/*.list` passes in the simulator, and the lines
-of `dv/tests/verilator.list` pass in Verilator from a random initial state
-(`make test`). Lint and the elaboration check are clean for both variants
+Every test line in `dv/tests/*.list` passes in the simulator, and again in
+Verilator from a random initial state (`make test`). Lint and the elaboration check are clean for both variants
 (`make lint`, `make elab`). Of the 30 rows of the mutant table, 28 are killed
 by their tests and two are waived with a reason in the table (`make mutants`).
 
