@@ -21,10 +21,7 @@ module elb_apb_regs
     input  logic         [    APB_DATA_W-1:0] apb_pwdata,
     input  logic         [  APB_DATA_W/8-1:0] apb_pstrb,
     // Protection attributes are accepted and ignored
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
     input  logic         [               2:0] apb_pprot,
-`pragma diagnostic pop
     output logic         [    APB_DATA_W-1:0] apb_prdata,
     output logic                              apb_pready,
     output logic                              apb_pslverr,
@@ -122,12 +119,25 @@ module elb_apb_regs
     return word_addr_t'(byte_addr >> 2);
   endfunction
 
+  // Word addresses of the decoded registers
+  localparam word_addr_t WORD_ID = word_of(REG_ID);
+  localparam word_addr_t WORD_VERSION = word_of(REG_VERSION);
+  localparam word_addr_t WORD_ALARM = word_of(REG_ALARM);
+  localparam word_addr_t WORD_ALARM_MASK = word_of(REG_ALARM_MASK);
+  localparam word_addr_t WORD_STATUS = word_of(REG_STATUS);
+  localparam word_addr_t WORD_CONV_STATUS = word_of(REG_CONV_STATUS);
+  localparam word_addr_t WORD_CONV_BASE = word_of(REG_CONV_BASE);
+  localparam word_addr_t WORD_OVR_CAPTURE = word_of(REG_OVR_CAPTURE);
+  localparam word_addr_t WORD_FRAME_STATUS = word_of(REG_FRAME_STATUS);
+  localparam word_addr_t WORD_DROP_COUNT = word_of(REG_DROP_COUNT);
+
   logic                                run;
   logic                                access;
   word_addr_t                          word_addr;
   word_addr_t                          store_offset;
   logic             [STORE_ADDR_W-1:0] store_index;
   logic                                sys_hit;
+  logic                                store_word_hit;
   logic                                store_hit;
   logic                                conv_reg_hit;
   logic                                read_only;
@@ -169,7 +179,7 @@ module elb_apb_regs
 
   // Address decode
   assign word_addr    = word_of(apb_paddr);
-  assign store_offset = word_addr - word_of(REG_CONV_BASE);
+  assign store_offset = word_addr - WORD_CONV_BASE;
   assign store_index  = STORE_ADDR_W'(store_offset);
 
   always_comb begin
@@ -177,35 +187,17 @@ module elb_apb_regs
     conv_reg_hit = 1'b0;
     read_only    = 1'b0;
     case (word_addr)
-      word_of(
-          REG_ID
-      ), word_of(
-          REG_VERSION
-      ), word_of(
-          REG_STATUS
-      ), word_of(
-          REG_CONV_STATUS
-      ): begin
+      WORD_ID, WORD_VERSION, WORD_STATUS, WORD_CONV_STATUS: begin
         sys_hit   = 1'b1;
         read_only = 1'b1;
       end
-      word_of(
-          REG_ALARM
-      ), word_of(
-          REG_ALARM_MASK
-      ): begin
+      WORD_ALARM, WORD_ALARM_MASK: begin
         sys_hit = 1'b1;
       end
-      word_of(
-          REG_OVR_CAPTURE
-      ): begin
+      WORD_OVR_CAPTURE: begin
         conv_reg_hit = 1'b1;
       end
-      word_of(
-          REG_FRAME_STATUS
-      ), word_of(
-          REG_DROP_COUNT
-      ): begin
+      WORD_FRAME_STATUS, WORD_DROP_COUNT: begin
         conv_reg_hit = 1'b1;
         read_only    = 1'b1;
       end
@@ -213,11 +205,8 @@ module elb_apb_regs
     endcase
   end
 
-  assign store_hit = word_addr >= word_of(
-      REG_CONV_BASE
-  ) && store_offset < WORD_ADDR_W'(STORE_WORDS) && (VARIANT == VARIANT_GOS || !skew_word(
-      store_index
-  ));
+  assign store_word_hit = word_addr >= WORD_CONV_BASE && store_offset < WORD_ADDR_W'(STORE_WORDS);
+  assign store_hit = store_word_hit && (VARIANT == VARIANT_GOS || !skew_word(store_index));
 
   assign bad_access = !(sys_hit || store_hit || conv_reg_hit) || (apb_pwrite && read_only);
   assign bridge_start = access && (store_hit || conv_reg_hit) && !bad_access;
@@ -384,9 +373,8 @@ module elb_apb_regs
     alarm_set[ALARM_OVER_RANGE] = mailbox_event[EVENT_OVER_RANGE];
   end
 
-  assign alarm_clear = (local_access && apb_pwrite && word_addr == word_of(
-      REG_ALARM
-  ) && apb_pstrb[0]) ? apb_pwdata[ALARMS-1:0] : '0;
+  assign alarm_clear = (local_access && apb_pwrite && word_addr == WORD_ALARM && apb_pstrb[0])
+                     ? apb_pwdata[ALARMS-1:0] : '0;
   assign alarm_enable = (alarm_set != '0) || (alarm_clear != '0);
 
   // A set wins over a clear in the same cycle
@@ -401,9 +389,7 @@ module elb_apb_regs
       .q     (alarm_q)
   );
 
-  assign mask_write = local_access && apb_pwrite && word_addr == word_of(
-      REG_ALARM_MASK
-  ) && apb_pstrb[0];
+  assign mask_write = local_access && apb_pwrite && word_addr == WORD_ALARM_MASK && apb_pstrb[0];
 
   elb_tmr_reg #(
       .WIDTH      (ALARMS),

@@ -74,17 +74,17 @@ module elb_tiadc
   );
 
   // Protected store
-  gain_t   [SUBADCS-1:0]                   store_og_gain;
-  offset_t [SUBADCS-1:0]                   store_og_offset;
-  skew_t   [SUBADCS-1:0]                   store_og_skew;
-  logic    [STORE_WORDS-1:0][STORE_DATA_W-1:0] store_bridge_word;
-  logic    [BLOCK_LEN_W-1:0]               store_align_block_len;
-  logic    [   BLOCKS_W-1:0]               store_align_blocks;
-  logic                                    store_align_cfg_written;
-  logic                                    bridge_store_valid;
-  logic    [STORE_ADDR_W-1:0]              bridge_store_index;
-  logic    [STORE_DATA_W-1:0]              bridge_store_data;
-  logic                                    store_bridge_grant;
+  gain_t   [     SUBADCS-1:0]                   store_og_gain;
+  offset_t [     SUBADCS-1:0]                   store_og_offset;
+  skew_t   [     SUBADCS-1:0]                   store_og_skew;
+  logic    [ STORE_WORDS-1:0][STORE_DATA_W-1:0] store_bridge_word;
+  logic    [ BLOCK_LEN_W-1:0]                   store_align_block_len;
+  logic    [    BLOCKS_W-1:0]                   store_align_blocks;
+  logic                                         store_align_cfg_written;
+  logic                                         bridge_store_valid;
+  logic    [STORE_ADDR_W-1:0]                   bridge_store_index;
+  logic    [STORE_DATA_W-1:0]                   bridge_store_data;
+  logic                                         store_bridge_grant;
 
   elb_tmr_store #(
       .VARIANT   (VARIANT),
@@ -112,10 +112,7 @@ module elb_tiadc
   out_beat_t               corr_fifo_beat;
   beat_flags_t             corr_align_flags;
   // Read only by the bound datapath checker
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   coef_set_t               corr_fifo_coef;
-`pragma diagnostic pop
 
   elb_og_corr u_og_corr (
       .clk                (adc_clk),
@@ -169,13 +166,13 @@ module elb_tiadc
   end
 
   // Frame alignment
-  logic                   align_fifo_locked;
-  logic                   align_fifo_frame_start;
-  logic                   align_fifo_block_start;
-  logic [BLOCK_LEN_W-1:0] align_fifo_block_len;
-  frame_state_e           align_bridge_frame_state;
-  logic                   align_bridge_frame_event;
-  logic [APB_DATA_W-1:0]  align_bridge_frame_status;
+  logic                           align_fifo_locked;
+  logic                           align_fifo_frame_start;
+  logic                           align_fifo_block_start;
+  logic         [BLOCK_LEN_W-1:0] align_fifo_block_len;
+  frame_state_e                   align_bridge_frame_state;
+  logic                           align_bridge_frame_event;
+  logic         [ APB_DATA_W-1:0] align_bridge_frame_status;
 
   elb_frame_align #(
       .SETTLE_BEATS((VARIANT == VARIANT_GOS) ? DP_STAGES_GOS : DP_STAGES_GO)
@@ -196,19 +193,19 @@ module elb_tiadc
   );
 
   // FIFO write side
-  logic                                  wr_ram_en;
-  logic      [FIFO_ADDR_W-1:0]           wr_ram_addr;
-  logic      [     BEAT_W-1:0]           wr_ram_data;
-  fifo_tag_t [ FIFO_DEPTH-1:0]           wr_rd_tags;
-  logic      [ FIFO_PTR_W-1:0]           wr_rd_ptr_gray;
-  logic      [ FIFO_PTR_W-1:0]           wr_rd_end_count_gray;
-  logic                                  wr_rd_reset_req;
-  logic                                  wr_rd_reset_ack;
-  logic      [ FIFO_PTR_W-1:0]           rd_wr_ptr_gray;
-  logic                                  rd_wr_reset_req;
-  logic                                  rd_wr_reset_ack;
-  logic                                  fifo_bridge_overflow_event;
-  logic      [           15:0]           fifo_bridge_drop_count;
+  logic                        wr_ram_en;
+  logic      [FIFO_ADDR_W-1:0] wr_ram_addr;
+  logic      [     BEAT_W-1:0] wr_ram_data;
+  fifo_tag_t [ FIFO_DEPTH-1:0] wr_rd_tags;
+  logic      [ FIFO_PTR_W-1:0] wr_rd_ptr_gray;
+  logic      [ FIFO_PTR_W-1:0] wr_rd_end_count_gray;
+  logic                        wr_rd_reset_req;
+  logic                        wr_rd_reset_ack;
+  logic      [ FIFO_PTR_W-1:0] rd_wr_ptr_gray;
+  logic                        rd_wr_reset_req;
+  logic                        rd_wr_reset_ack;
+  logic                        fifo_bridge_overflow_event;
+  logic      [           15:0] fifo_bridge_drop_count;
 
   elb_fifo_wr u_fifo_wr (
       .clk                   (adc_clk),
@@ -279,24 +276,24 @@ module elb_tiadc
   );
 
   // Register bridge, converter end, and status mailbox
-  logic                        sys_conv_request;
-  logic                        sys_conv_tag;
-  logic                        sys_conv_write;
+  logic                          sys_conv_request;
+  logic                          sys_conv_tag;
+  logic                          sys_conv_write;
   logic         [APB_ADDR_W-1:2] sys_conv_addr;
   logic         [APB_DATA_W-1:0] sys_conv_wdata;
   logic         [           3:0] sys_conv_strobe;
-  logic                        sys_conv_link_request;
-  logic                        conv_sys_ack;
-  logic                        conv_sys_ack_tag;
+  logic                          sys_conv_link_request;
+  logic                          conv_sys_ack;
+  logic                          conv_sys_ack_tag;
   logic         [APB_DATA_W-1:0] conv_sys_rdata;
-  logic                        conv_sys_error;
-  logic                        conv_sys_link_ack;
-  logic                        conv_sys_down;
-  logic                        conv_sys_mailbox_request;
-  conv_status_t                conv_sys_mailbox_status;
+  logic                          conv_sys_error;
+  logic                          conv_sys_link_ack;
+  logic                          conv_sys_down;
+  logic                          conv_sys_mailbox_request;
+  conv_status_t                  conv_sys_mailbox_status;
   logic         [    EVENTS-1:0] conv_sys_mailbox_toggle;
-  logic                        conv_sys_mailbox_fresh;
-  logic                        sys_conv_mailbox_ack;
+  logic                          conv_sys_mailbox_fresh;
+  logic                          sys_conv_mailbox_ack;
   logic         [    EVENTS-1:0] conv_bridge_event;
 
   always_comb begin

@@ -9,3 +9,8 @@
 
 // The Gray conversions in the package serve the two FIFO sides only.
 -Wno-unused-package-subroutine
+
+// Verilator's UNUSEDSIGNAL reports unused ports and signals too, with waivers scoped to one
+// signal in verilator.vlt, which slang's options cannot scope. These two are left to it.
+-Wno-unused-port
+-Wno-unused-but-set-variable
