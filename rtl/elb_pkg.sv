@@ -58,7 +58,7 @@ package elb_pkg;
   // Coefficient set that travels with a beat
   typedef struct packed {
     gain_dp_t [SUBADCS-1:0] gain;
-    offset_t [SUBADCS-1:0] offset;
+    offset_t [SUBADCS-1:0]  offset;
     skew_dp_t [SUBADCS-1:0] skew;
   } coef_set_t;
 

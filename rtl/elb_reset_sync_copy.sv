@@ -6,8 +6,8 @@ module elb_reset_sync_copy (
     output logic rst_n_sync
 );
 
-  (* keep = "true", async_reg = "true" *) logic meta_q;
-  (* keep = "true", async_reg = "true" *) logic sync_q;
+  (* keep = "true", async_reg = "true" *)logic meta_q;
+  (* keep = "true", async_reg = "true" *)logic sync_q;
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin

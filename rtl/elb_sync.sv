@@ -9,8 +9,8 @@ module elb_sync #(
     output logic [WIDTH-1:0] sync_out
 );
 
-  (* async_reg = "true" *) logic [WIDTH-1:0] meta_q;
-  (* async_reg = "true" *) logic [WIDTH-1:0] sync_q;
+  (* async_reg = "true" *)logic [WIDTH-1:0] meta_q;
+  (* async_reg = "true" *)logic [WIDTH-1:0] sync_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
