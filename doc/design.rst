@@ -1,0 +1,163 @@
+Design
+======
+
+This page explains how the block is built, for a colleague who is about to
+review or change the RTL. What is visible at the ports is specified in the
+interface specification, and this page does not repeat its numbers.
+
+Overview
+--------
+
+.. code-block:: text
+
+   adc_clk                                                           sys_clk
+   ----------------------------------------------------------------+---------------------------
+   elb_ingress -> elb_og_corr -> elb_skew_corr (GOS) -> elb_fifo_wr = elb_ram_2p = elb_fifo_rd -> AXI4-Stream
+                                 elb_out_sat (GO)       ^          |
+                                          elb_frame_align          |
+   elb_tmr_store <- elb_reg_bridge  <====================== bridge = elb_apb_regs <- APB4
+                    (mailbox end)   =====================  mailbox =  (alarms, status)
+
+Everything left of the boundary runs on ``adc_clk`` and everything right of it
+on ``sys_clk``. The FIFO pointers, the register bridge and the status mailbox
+are the only signals that cross, and each crossing goes through
+``elb_ptr_sync``, which holds one two-flop synchronizer (``elb_sync``) per
+TMR copy and votes their outputs.
+
+The top level ``elb_tiadc`` takes the variant as a parameter, and
+``elb_tiadc_gos`` and ``elb_tiadc_go`` pin it. The GO build has no skew
+stage, no skew words in the store, and a one-stage saturation
+(``elb_out_sat``) in its place.
+
+Sample pipeline
+---------------
+
+The datapath takes a beat every cycle and has no valid signal and no reset.
+Each stage is a register, and the stage number is part of the signal names
+(``_s4`` and so on).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - GOS
+     - GO
+   * - 1
+     - port register (``elb_ingress``) and the coefficient set register
+     - same
+   * - 2
+     - two partial products per lane, the 16-bit gain split in halves
+     - same
+   * - 3
+     - gain product
+     - same
+   * - 4
+     - offset subtract and rounding to v (4 fraction bits, unsaturated)
+     - same
+   * - 5
+     - beat held until the next beat's v exists
+     - saturation to 12.4, output of the datapath
+   * - 6
+     - pair differences and the first four carry-save levels of the
+       differentiator, registered as eight partial terms
+     - FIFO admission register
+   * - 7
+     - remaining carry-save levels, one carry-propagate add, rounding to d
+     - RAM write
+   * - 8, 9
+     - skew product in two halves, then its rounding
+     - 
+   * - 10
+     - add, saturate, output of the datapath
+     - 
+   * - 11, 12
+     - FIFO admission register, RAM write
+     - 
+
+The coefficient set of a beat is registered from the store's voted words at
+stage 1 and travels down the pipeline with the beat, so a store write can
+never split a beat. The differentiator needs 13 samples of the next beat, so
+the skew stage keeps a window of three beats of v values, each corrected with
+its own beat's coefficients, and the skew coefficient of the output beat is
+the one that travelled with it.
+
+The differentiator taps are sums of at most three signed powers of two, so the
+tree is built from shifted copies of the pair differences. A negative digit
+enters inverted, and all the +1 corrections and the rounding constant are
+folded into one constant term. Splitting the tree at its fourth level
+balances stages 6 and 7, which was needed to meet the slow corner.
+
+Protected state
+---------------
+
+Every control register is an ``elb_tmr_reg``: three ``elb_tmr_flop``
+instances with their own next-value logic, a bitwise majority voter, and each
+copy reloading from the vote on every clock. Each copy has its own reset,
+from one of three reset synchronizers per domain, so an upset in a
+synchronizer resets one copy only. The copies are separate instances with
+keep attributes, and ``make synth`` counts their flops in the netlist.
+
+Checkers leave reset on the majority of the three reset copies, as the logic
+does. Data that is not control is single copy: the sample pipeline, the RAM,
+the output buffer data, the bridge payload and the mailbox copy.
+
+Frame aligner
+-------------
+
+``elb_frame_align`` looks at the frame-sync flag of each beat at the end of
+the datapath, beside the FIFO write side. It keeps a beat-in-block and a
+block-in-frame counter and registers "the next beat is a block start" and
+"the next beat is a frame start" one beat ahead, so the per-beat outputs are
+a few gates from voted registers and the beat's own flag. A ``FRAME_CFG``
+write is seen one cycle after the store write, when the new L and M are
+already on the store outputs. After a converter reset a settle counter
+ignores pulses until the datapath has flushed the beats sampled during the
+reset.
+
+FIFO
+----
+
+The write side (``elb_fifo_wr``) registers each beat with its admission
+decision and tags, and writes the RAM one edge later. The room check uses
+free counts prepared one cycle ahead, with and without the beat in the
+admission register, so that the comparison with L is short. The write side
+publishes two Gray counters: the write pointer, and a count of completed
+blocks, which steps by one and so crosses safely, where a pointer past the
+last block end would jump by L.
+
+The read side (``elb_fifo_rd``) releases the head block when the synchronized
+level reaches the fill level or when a completed block is waiting, and then
+reads it to its end. The RAM answers one cycle after a read, so a read is only
+issued when the two-entry output buffer will have room for its data. Level,
+release and data-available flags are prepared one cycle ahead for timing.
+
+Both sides have an ``elb_fifo_link`` for the reset handshake: a side in reset
+raises its request flag, the other side clears its pointers and acknowledges,
+and the first side becomes operational only after seeing that acknowledge and
+then its fall. A synchronized pointer passes one more register after the
+vote, the one where the level and free counts are prepared, so that a peer
+reset is always announced before a pointer that the reset may have garbled is
+used.
+
+Registers
+---------
+
+``elb_apb_regs`` answers system registers at once and sends converter
+registers through the bridge. The access is captured into payload flops that
+the system reset does not clear, and a request with a one-bit tag is raised.
+``elb_reg_bridge`` performs the access in one converter cycle: it merges the
+strobes with the voted word, checks the merged value against its clamp or
+legal range, and either writes the store or refuses, then acknowledges with
+the tag, data and error. The system end completes the APB transfer only on a
+matching tag. A link state machine on both ends repeats the reset handshake
+after a reset of either side before any access is allowed.
+
+The store (``elb_tmr_store``) has one write port behind a fixed-priority
+arbiter whose requesters are an array in priority order. In this release the
+bridge is the only requester.
+
+The mailbox copies the converter status and one toggle per event type to the
+system side. Each event sets a pending bit, and a toggle flips at most once
+per acknowledged copy, so events close together are never lost. The system
+side raises a sticky alarm for each toggle that changed between two complete
+copies, and the first copy after a reset only loads the toggles.
