@@ -41,7 +41,7 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 |---|---|
 | `rtl/` | design, one module per file, file lists `elb_tiadc_gos.f` and `elb_tiadc_go.f`, bound checkers in `rtl/checkers/` |
 | `dv/` | testbench, reference model, tests and test lists, Python models |
-| `doc/` | specification (`interface.rst`), design review, verification plan, known issues |
+| `doc/` | specification (`interface.rst`), design notes, design review, verification plan, known issues |
 | `syn/` | timing constraints and synthesis settings |
 | `sw/` | C register header |
 | `tools/` | everything specific to the synthesis, layout, simulation and equivalence tools, with their versions |
