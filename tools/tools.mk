@@ -21,3 +21,8 @@ ELAB_FAIL_RE = ^ERROR:
 SYN_RUN = $(SYNTHESIS) tools/synth.tcl
 
 TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version | head -1; $(LAYOUT) --version; $(EQUIVALENCE) --version
+
+# Layout: the OpenROAD flow's own Makefile in $(FLOW_HOME), with the router as its OpenROAD. The
+# caller adds the flow's variables (WORK_HOME, PNR_VARIANT, PNR_NETLIST) and its targets.
+PNR_RUN = env MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  OPENROAD_EXE=$(shell command -v $(LAYOUT)) DESIGN_CONFIG=$(abspath syn/pnr/config.mk)
