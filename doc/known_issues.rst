@@ -56,10 +56,12 @@ Checks not run
 
    * - Check
      - Reason
-   * - layout (``make pnr``) at both corners, hold timing, fast corner,
-       equivalence of the routed netlist, gate-level simulation from X
-     - not yet set up. The timing figures in the README are from synthesis
-       before layout only.
+   * - equivalence of the routed netlist, gate-level simulation from X,
+       sign-off DRC and LVS of the layout
+     - not yet set up. ``make pnr`` checks routing, the router's DRC count
+       and setup and hold slack at both corners only. The router warns that
+       few SRAM macro pins line up with the routing tracks, and it still
+       routes them without violations.
    * - line and branch coverage, formal proofs
      - these CI steps start once every unit runs at the top level
    * - random initial state in the simulator

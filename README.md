@@ -49,7 +49,8 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 ## Use
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make mutants` and `make test`. `make synth` synthesizes both variants.
+`make mutants` and `make test`. `make synth` synthesizes both variants and
+`make pnr` lays them out.
 `tools/README.rst` names the tool behind each step.
 
 ## Measured results
@@ -63,12 +64,20 @@ The test command is `make ci`, which runs `make lint`, `make elab`,
 | Cells after synthesis | 134,525 | 31,658 | `make synth` |
 | Area after synthesis, with the eight SRAM macros | 2.19 mm² | 0.92 mm² | `make synth` |
 | Triplicated registers kept as three copies | 134 (2,412 flops) | 126 (2,025 flops) | `make synth` |
+| Worst setup / hold slack after layout, `adc_clk`, slow corner | +3.12 / +0.26 ns | +6.05 / +0.28 ns | `make pnr` |
+| Worst setup / hold slack after layout, `sys_clk`, slow corner | +1.95 / +0.41 ns | +2.44 / +0.30 ns | `make pnr` |
+| Worst setup / hold slack after layout, `adc_clk`, fast corner | +8.64 / +0.15 ns | +8.61 / +0.15 ns | `make pnr` |
+| Worst setup / hold slack after layout, `sys_clk`, fast corner | +3.23 / +0.20 ns | +3.45 / +0.20 ns | `make pnr` |
+| Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
+| Die, cell utilization of the core less macros | 2400 x 2000 µm, 44% | 1550 x 1150 µm, 44% | `make pnr` |
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
 Verilator from a random initial state (`make test`). Lint and the elaboration check are clean for both variants
 (`make lint`, `make elab`). Of the 30 rows of the mutant table, 28 are killed
 by their tests and two are waived with a reason in the table (`make mutants`).
 
-The slack figures are from synthesis with ideal clocks and wire estimates by
-fan-out. No layout, hold check, fast corner, equivalence check or gate-level
-simulation has been run yet.
+The synthesis slacks use ideal clocks and wire estimates by fan-out. The
+layout figures are from the router's own timing after the whole block, with
+its eight SRAM macros, was placed and routed at full size (`make pnr`, not part
+of CI). No equivalence check of the routed netlist, gate-level simulation or
+sign-off DRC and LVS has been run yet.
