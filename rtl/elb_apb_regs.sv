@@ -174,7 +174,7 @@ module elb_apb_regs
 
 
   // No transfer completes while any reset copy holds
-  assign run    = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
+  assign run    = reset_vote(rst_n);
   assign access = apb_psel && apb_penable && run;
 
   // Address decode

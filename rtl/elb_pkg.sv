@@ -1,6 +1,11 @@
 // Shared widths, formats, register map and types of the calibration engine
 package elb_pkg;
 
+  // Majority of the three reset copies of a domain
+  function automatic logic reset_vote(input logic [2:0] rst_n);
+    return (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
+  endfunction
+
   // Variants
   typedef enum logic {
     VARIANT_GO  = 1'b0,

@@ -1,6 +1,7 @@
 -f rtl/elb_tiadc_gos.f
 rtl/elb_tiadc_go.sv
 dv/sim_models/RM_IHPSG13_2P_64x32_c2.sv
+rtl/checkers/elb_chk_pkg.sv
 rtl/checkers/elb_axis_chk.sv
 rtl/checkers/elb_control_chk.sv
 rtl/checkers/elb_datapath_chk.sv

@@ -28,7 +28,7 @@ module elb_control_chk
 
   logic run;
 
-  assign run = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
+  assign run = reset_vote(rst_n);
 
   // APB4 slave
   a_ready_in_access :

@@ -76,7 +76,7 @@ module elb_datapath_chk
   assign inputs_known = !$isunknown(
       {adc_sample, adc_over_range, adc_frame_sync, store_gain, store_offset, store_skew}
   );
-  assign active = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
+  assign active = reset_vote(rst_n);
   assign settled = settle_q == RUN_FULL;
 
   always_ff @(posedge clk) begin

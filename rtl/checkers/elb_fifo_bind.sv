@@ -4,7 +4,7 @@ bind elb_fifo_wr elb_fifo_chk #(
     .WRITE_SIDE(1'b1)
 ) u_fifo_chk (
     .clk            (clk),
-    .rst_n          ((rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2])),
+    .rst_n          (elb_pkg::reset_vote(rst_n)),
     .link_up        (link_up),
     .access         (wr_ram_en),
     .own_ptr_gray   (wr_ptr_gray_q),
@@ -20,7 +20,7 @@ bind elb_fifo_rd elb_fifo_chk #(
     .WRITE_SIDE(1'b0)
 ) u_fifo_chk (
     .clk            (clk),
-    .rst_n          ((rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2])),
+    .rst_n          (elb_pkg::reset_vote(rst_n)),
     .link_up        (link_up),
     .access         (rd_ram_en),
     .own_ptr_gray   (rd_ptr_gray_q),
@@ -34,7 +34,7 @@ bind elb_fifo_rd elb_fifo_chk #(
 
 bind elb_fifo_rd elb_axis_chk u_axis_chk (
     .clk         (clk),
-    .rst_n       ((rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2])),
+    .rst_n       (elb_pkg::reset_vote(rst_n)),
     .tvalid      (axis_tvalid),
     .tready      (axis_tready),
     .tdata       (axis_tdata),

@@ -36,7 +36,7 @@ module elb_frame_align_chk
   logic                   cfg_write_q;
   logic                   lock_lost;
 
-  assign active = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
+  assign active = reset_vote(rst_n);
 
   // Frame period latched by the aligner, as reported in FRAME_STATUS
   assign period = GAP_W'(frame_status[STATUS_LEN_LSB+:BLOCK_LEN_W])

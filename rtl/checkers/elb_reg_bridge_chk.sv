@@ -26,25 +26,8 @@ module elb_reg_bridge_chk
 
   logic run;
 
-  assign run = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
+  assign run = reset_vote(rst_n);
 
-  // Legal store value, written out per word group
-  function automatic logic legal(input logic [STORE_ADDR_W-1:0] index,
-                                 input logic [STORE_DATA_W-1:0] data);
-    int signed   value;
-    int unsigned group;
-    value = $signed(data);
-    group = index / SUBADCS;
-    if (index == STORE_ADDR_W'(WORD_FRAME_CFG)) begin
-      return data[5:0] != 0 && data[5:0] <= 32 && data[31:16] != 0;
-    end else if (group % 3 == 0) begin
-      return data <= 32'd1111490 && data >= 32'd985662;
-    end else if (group % 3 == 1) begin
-      return value <= 32768 && value >= -32768;
-    end else begin
-      return value <= 20971 && value >= -20971;
-    end
-  endfunction
 
   // Acknowledge held until the request drops, and raised only for a seen request
   a_ack_held :
@@ -75,7 +58,7 @@ module elb_reg_bridge_chk
     |-> request_seen && link_up && !conv_sys_ack && sys_conv_write);
 
   a_write_legal :
-  assert property (@(posedge clk) disable iff (!run) bridge_store_valid |-> legal(
+  assert property (@(posedge clk) disable iff (!run) bridge_store_valid |-> elb_chk_pkg::legal_store_value(
       bridge_store_index, bridge_store_data
   ));
 
