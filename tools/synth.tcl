@@ -1,7 +1,9 @@
 # Synthesis of one top at the slow corner, run by make synth through tools.mk.
 # Settings come from the environment: SYN_TOP, SYN_FILELIST, SYN_LIBS (stdcells first, since the
 # first Liberty sets the units, then macros), SYN_TECH_LEF, SYN_LEFS, SYN_SDC, SYN_CLOCKS,
-# SYN_RESETS, SYN_THREADS and SYN_OUT, the folder for the netlist and reports.
+# SYN_RESETS, SYN_THREADS and SYN_OUT, the folder for the netlist and reports. SYN_STAGES, if set,
+# names a folder for the design at its inner stages, which guides the equivalence check and does
+# not change the netlist.
 
 proc setting {name} {
   if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
@@ -44,7 +46,11 @@ read_rtl -top $top {*}[read_file_list [setting SYN_FILELIST]]
 link_design $top
 read_sdc [setting SYN_SDC]
 
-synthesize
+set synth_options {}
+if {[info exists ::env(SYN_STAGES)] && [string trim $::env(SYN_STAGES)] ne ""} {
+  lappend synth_options -stages $::env(SYN_STAGES)
+}
+synthesize {*}$synth_options
 write_netlist $out/$top.v
 
 set report $out/report.txt

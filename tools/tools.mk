@@ -26,3 +26,23 @@ TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version | head -1; $(LAYO
 # caller adds the flow's variables (WORK_HOME, PNR_VARIANT, PNR_NETLIST) and its targets.
 PNR_RUN = env MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(shell command -v $(LAYOUT)) DESIGN_CONFIG=$(abspath syn/pnr/config.mk)
+
+# Gate-level simulation of a netlist: the kit's cell models as libraries, no timing (no specify
+# paths or checks), the bench of dv/gls/gls.f and the shell's top name. Arguments: $(1) the netlist
+# with its top renamed elb_gls_gates, $(2) the shipped top, $(3) the bench's VARIANT, $(4) the
+# test, $(5) the seed.
+GLS_RUN = $(SIMULATOR) sim --threads 1 -nospecify $(addprefix -v ,$(GLS_CELL_MODELS)) -f dv/gls/gls.f $(1) \
+  +define+ELB_GLS_TOP=$(2) --top $(TB_TOP) -GVARIANT=$(3) --seed $(5) +TEST=$(4)
+
+# Equivalence of a netlist and its RTL. The reference is the RTL written flat by synthesis, with the
+# macros as boxes; its findings must name no x, z, undriven net or case pragma, since the job lets
+# the netlist fill an x of the reference however it likes only where none is written by hand.
+# Arguments: $(1) the top, $(2) the RTL file list, $(3) the reference to write.
+EQ_REF = $(SYNTHESIS) ref --top $(1) $(addprefix --lib ,$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)) \
+  -o $(3) --findings $(3).findings -f $(2)
+EQ_REF_FAIL_RE = ^(x|z|undriven|full_case|parallel_case|stop)[[:space:]]
+# The job file, filled from tools/eqcheck_job.yaml.in: RTL against the netlist, registers free
+# (mode replace), both clocks listed and the pulse rule off (two clocks: glitches and crossings
+# are not checked). The check runs in its folder, its inputs in in/; only exit 0 passes.
+EQ_JOB_TEMPLATE = tools/eqcheck_job.yaml.in
+EQ_RUN = $(EQUIVALENCE) --config job.yaml
