@@ -29,7 +29,7 @@ include syn/synth.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test synth pnr mutant mutants tools-check clean
+.PHONY: ci lint elab test synth pnr gls equiv mutant mutants tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
@@ -89,7 +89,7 @@ synth-%:
 	SYN_TOP=elb_tiadc_$* SYN_FILELIST=rtl/elb_tiadc_$*.f SYN_OUT=$(BUILD)/synth/$* \
 	  SYN_LIBS="$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)" SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" \
 	  SYN_SDC=$(SYN_SDC) SYN_CLOCKS="$(SYN_CLOCKS)" SYN_RESETS="$(SYN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
-	  $(SYN_RUN) > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	  SYN_STAGES=$(SYN_STAGES) $(SYN_RUN) > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	python3 syn/tmr_count.py $(BUILD)/synth/$*/elb_tiadc_$*.v --top elb_tiadc_$* | tee $(BUILD)/synth/$*/tmr.txt
 	@cat $(BUILD)/synth/$*/report.txt
 
@@ -110,6 +110,58 @@ pnr-%:
 	  RUN_LOG_NAME_STEM=pnr_check > $(BUILD)/pnr/$*/check.log 2>&1 || true
 	@cat $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt
 	@tail -1 $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt | grep -qx 'pnr check: pass'
+
+# Gate-level simulation of each variant's synthesized netlist, not in CI: one top-level test
+# (GLS_TEST, GLS_SEED) with the kit's cell models and no timing, from unknown values. The shell in
+# dv/gls/ takes the shipped top's name and checks that every control output is known from the
+# resets' assertion to the end of the run. The RTL units and the bound checkers are left out.
+GLS_TEST ?= stream_random_ready
+GLS_SEED ?= 201
+GLS_VARIANT_go := 0
+GLS_VARIANT_gos := 1
+
+gls: $(VARIANTS:%=gls-%)
+
+gls-%:
+	$(MAKE) --no-print-directory synth-$*
+	@rm -rf $(BUILD)/gls/$* && mkdir -p $(BUILD)/gls/$*
+	sed -E 's/^module[[:space:]]+elb_tiadc_$*[[:space:]]*\(/module elb_gls_gates(/' $(BUILD)/synth/$*/elb_tiadc_$*.v \
+	  > $(BUILD)/gls/$*/gates.v
+	@grep -q '^module elb_gls_gates(' $(BUILD)/gls/$*/gates.v || { echo "gls: no top elb_tiadc_$* in the netlist"; exit 1; }
+	$(call GLS_RUN,$(BUILD)/gls/$*/gates.v,elb_tiadc_$*,$(GLS_VARIANT_$*),$(GLS_TEST),$(GLS_SEED)) \
+	  > $(BUILD)/gls/$*/sim.log 2>&1 || { tail -30 $(BUILD)/gls/$*/sim.log; exit 1; }
+	@! grep -E '$(SIM_FAIL_RE)' $(BUILD)/gls/$*/sim.log
+	@grep -E '^gls x-check: ' $(BUILD)/gls/$*/sim.log
+	@grep -qx 'TEST PASSED' $(BUILD)/gls/$*/sim.log && grep -qx 'gls x-check: passed' $(BUILD)/gls/$*/sim.log
+	@echo "gls-$*: $(GLS_TEST) seed $(GLS_SEED) passed on the netlist, control outputs known from reset on"
+
+# Equivalence of each variant's netlist and its RTL, not in CI. Synthesis runs again with its inner
+# stages kept as hints; EQ_NETLIST=routed takes the routed netlist of make pnr (from the same BUILD)
+# in place of the synthesized one. Only a proof passes.
+EQ_NETLIST ?= synth
+EQ_BUDGET_S ?= 1800
+EQ_DIR = $(BUILD)/equiv/$*-$(EQ_NETLIST)
+EQ_NETLIST_synth = $(BUILD)/synth/$*/elb_tiadc_$*.v
+EQ_NETLIST_routed = $(BUILD)/pnr/$*/results/ihp-sg13g2/elb_tiadc_$*/base/6_final.v
+
+equiv: $(VARIANTS:%=equiv-%)
+
+equiv-%:
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	$(MAKE) --no-print-directory synth-$* SYN_STAGES=$(EQ_DIR)/in/st
+	@test -f $(EQ_NETLIST_$(EQ_NETLIST)) || { echo "equiv: no netlist $(EQ_NETLIST_$(EQ_NETLIST))"; exit 1; }
+	cp $(EQ_NETLIST_$(EQ_NETLIST)) $(EQ_DIR)/in/net.v
+	$(call EQ_REF,elb_tiadc_$*,rtl/elb_tiadc_$*.f,$(EQ_DIR)/in/ref.v) > $(EQ_DIR)/ref.log 2>&1 \
+	  || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
+	@! grep -E '$(EQ_REF_FAIL_RE)' $(EQ_DIR)/in/ref.v.findings
+	sed -e "s|@TOP@|elb_tiadc_$*|" \
+	  -e "s|@LIBS@|$(subst $(space),$(comma) ,$(patsubst %,'%',$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)))|" \
+	  -e "s|@CLOCKS@|$(subst $(space),$(comma) ,$(patsubst %,'%',$(SYN_CLOCKS)))|" \
+	  -e "s|@HINTS@|'in/st'|" -e "s|@BUDGET@|$(EQ_BUDGET_S)|" $(EQ_JOB_TEMPLATE) > $(EQ_DIR)/job.yaml
+	cd "$$(realpath $(EQ_DIR))" && status=0 && { time $(EQ_RUN) > run.log 2>&1; } 2> time.txt || status=$$?; \
+	  tail -3 run.log; cat time.txt; \
+	  if [ $$status = 0 ]; then echo "equiv-$*: $(EQ_NETLIST) netlist equal to the RTL"; \
+	  else echo "equiv-$*: $(EQ_NETLIST) netlist not proved (exit $$status)"; exit 1; fi
 
 # One mutant of dv/mutants/mutants.tsv, applied to a copy of rtl/ and dv/ and run against its test
 mutant:
@@ -146,4 +198,4 @@ tools-check:
 FORCE:
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gls $(BUILD)/equiv

@@ -11,3 +11,6 @@ SYN_SDC = syn/elb_tiadc.sdc
 SYN_CLOCKS = adc_clk sys_clk
 SYN_RESETS = adc_rst_n sys_rst_n
 SYN_THREADS ?= 2
+
+# The kit's standard-cell simulation models, for gate-level simulation
+GLS_CELL_MODELS = $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
