@@ -56,12 +56,19 @@ Checks not run
 
    * - Check
      - Reason
-   * - equivalence of the routed netlist, gate-level simulation from X,
-       sign-off DRC and LVS of the layout
+   * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only. The router warns that
        few SRAM macro pins line up with the routing tracks, and it still
        routes them without violations.
+   * - equivalence of the routed GOS netlist
+     - the proof was stopped undecided after 540 s of its 1,800 s budget,
+       which is not a pass. The synthesized GOS netlist and the routed GO
+       netlist are proved equal to the RTL (``make equiv``).
+   * - gate-level simulation beyond one test
+     - ``make gls`` runs ``stream_random_ready`` on the synthesized netlist
+       of each variant. The routed netlist is not simulated, and the upset
+       tests cannot run on a netlist.
    * - line and branch coverage, formal proofs
      - these CI steps start once every unit runs at the top level
    * - random initial state in the simulator
@@ -87,6 +94,11 @@ Accepted weaknesses
      - M020 is equivalent (both versions elaborate to the same netlist), and
        M031 changes a reset value that is overwritten on the first clock.
        The reasons are in the table.
+   * - the stream tests run with identity gain, so the output's fraction bits
+       are zero there
+     - a stuck-at-zero fraction bit of ``axis_tdata`` planted in a netlist
+       passed ``stream_random_ready``. The datapath tests use random
+       coefficients and do see those bits.
    * - a converter-side access during which the converter domain enters reset
        may complete normally if the converter side had already answered
      - the answer crosses a synchronizer, so the system side cannot tell. A

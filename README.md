@@ -49,8 +49,9 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 ## Use
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make mutants` and `make test`. `make synth` synthesizes both variants and
-`make pnr` lays them out.
+`make mutants` and `make test`. `make synth` synthesizes both variants,
+`make pnr` lays them out, `make equiv` proves the netlists equal to the RTL and
+`make gls` runs a test on the synthesized netlist.
 `tools/README.rst` names the tool behind each step.
 
 ## Measured results
@@ -70,6 +71,9 @@ The test command is `make ci`, which runs `make lint`, `make elab`,
 | Worst setup / hold slack after layout, `sys_clk`, fast corner | +3.23 / +0.20 ns | +3.45 / +0.20 ns | `make pnr` |
 | Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
 | Die, cell utilization of the core less macros | 2400 x 2000 µm, 44% | 1550 x 1150 µm, 44% | `make pnr` |
+| Synthesized netlist proved equal to the RTL | yes | yes | `make equiv` |
+| Routed netlist proved equal to the RTL | not decided | yes | `make equiv EQ_NETLIST=routed` |
+| Synthesized netlist passes `stream_random_ready`, control outputs known from reset on | yes | yes | `make gls` |
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
 Verilator from a random initial state (`make test`). Lint and the elaboration check are clean for both variants
@@ -79,5 +83,6 @@ by their tests and two are waived with a reason in the table (`make mutants`).
 The synthesis slacks use ideal clocks and wire estimates by fan-out. The
 layout figures are from the router's own timing after the whole block, with
 its eight SRAM macros, was placed and routed at full size (`make pnr`, not part
-of CI). No equivalence check of the routed netlist, gate-level simulation or
-sign-off DRC and LVS has been run yet.
+of CI). The equivalence proofs do not check glitches or the clock crossings.
+The proof of the routed GOS netlist was stopped undecided after 540 s. No
+sign-off DRC or LVS has been run yet.
