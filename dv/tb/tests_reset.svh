@@ -1,7 +1,7 @@
 // Reset tests: each domain's reset alone, short and long, in mid-traffic
 
 // tvalid must stay low while the system domain is in reset
-class strv_reset_watch;
+class stream_tb_reset_watch;
   virtual elb_axis_if vif;
   int unsigned valid_in_reset;
 
@@ -21,7 +21,7 @@ endclass
 // Moves on until no frame pulse falls in the next `ahead` beats nor in the last `behind`
 // beats sampled, so a reset placed here keeps its edges and the aligner's release window
 // free of pulses
-task automatic strv_wait_pulse_free(elb_env env, int unsigned ahead, int unsigned behind = 0);
+task automatic stream_tb_wait_pulse_free(elb_env env, int unsigned ahead, int unsigned behind = 0);
   bit clear;
   longint unsigned next;
   longint unsigned first;
@@ -42,33 +42,33 @@ task automatic strv_wait_pulse_free(elb_env env, int unsigned ahead, int unsigne
 endtask
 
 // A converter register access: OKAY with the right value, or PSLVERR and no change
-task automatic strv_conv_access_after_reset(elb_env env, string which);
+task automatic stream_tb_conv_access_after_reset(elb_env env, string which);
   bit [31:0] value;
   bit slverr;
   bit [31:0] expected;
   expected = env.frame_model.s.cfg_value;
   env.apb.read(REG_FRAME_CFG, value, slverr);
   if (env.apb.last().timed_out)
-    env.fail($sformatf("strv: %s: FRAME_CFG read never completed", which));
+    env.fail($sformatf("stream: %s: FRAME_CFG read never completed", which));
   else if (!slverr && value !== expected)
-    env.fail($sformatf("strv: %s: FRAME_CFG read 0x%08h, expected 0x%08h", which, value, expected));
-  $display("strv: %s: FRAME_CFG read %s", which, slverr ? "pslverr" : "okay");
+    env.fail($sformatf("stream: %s: FRAME_CFG read 0x%08h, expected 0x%08h", which, value, expected));
+  $display("stream: %s: FRAME_CFG read %s", which, slverr ? "pslverr" : "okay");
 endtask
 
 // A system register access completes normally
-task automatic strv_sys_access_after_reset(elb_env env, string which);
+task automatic stream_tb_sys_access_after_reset(elb_env env, string which);
   bit [31:0] value;
   bit slverr;
   env.apb.read(REG_ALARM_MASK, value, slverr);
   if (slverr || value !== ALARM_MASK_RESET)
-    env.fail($sformatf("strv: %s: ALARM_MASK read 0x%08h pslverr %0b", which, value, slverr));
+    env.fail($sformatf("stream: %s: ALARM_MASK read 0x%08h pslverr %0b", which, value, slverr));
   env.apb.write(REG_ALARM_MASK, ALARM_MASK_RESET, slverr);
-  if (slverr) env.fail($sformatf("strv: %s: ALARM_MASK write returned pslverr", which));
+  if (slverr) env.fail($sformatf("stream: %s: ALARM_MASK write returned pslverr", which));
 endtask
 
 // The first block on the stream after the flush that a reset opened at or after
 // reset_beat, or -1 when none came
-function automatic longint strv_resume_after(elb_env env, longint unsigned reset_beat);
+function automatic longint stream_tb_resume_after(elb_env env, longint unsigned reset_beat);
   foreach (env.frame_model.flush_beats[i]) begin
     if (env.frame_model.flush_beats[i] + 2 >= reset_beat)
       return longint'(env.frame_model.resume_beats[i]);
@@ -78,7 +78,7 @@ endfunction
 
 // Converter reset: one adc_clk cycle or a long one, with tready low or toggling
 task automatic reset_adc(elb_env env, bit long_pulse, bit ready_low);
-  strv_reset_watch watch;
+  stream_tb_reset_watch watch;
   bit [31:0] alarm;
   longint unsigned reset_beats[$];
   int unsigned lock_index[$];
@@ -86,7 +86,7 @@ task automatic reset_adc(elb_env env, bit long_pulse, bit ready_low);
   int unsigned resets_before;
 
   watch = new(env.axis_vif);
-  strv_setup(env, 16, 4);
+  stream_tb_setup(env, 16, 4);
   resets_before = env.frame_model.converter_resets;
   env.sb.drops_forbidden = 1'b0;
   env.axis.ready_mode = READY_RANDOM;
@@ -94,22 +94,22 @@ task automatic reset_adc(elb_env env, bit long_pulse, bit ready_low);
   fork
     watch.run();
   join_none
-  void'(strv_start_train(env, 64));
-  strv_wait_lock(env, 400);
+  void'(stream_tb_start_train(env, 64));
+  stream_tb_wait_lock(env, 400);
 
   for (int unsigned round = 0; round < 2; round++) begin
     env.wait_adc(300 + $urandom_range(40));
 
     // Mid-block, optionally with the stream stalled so a beat is held at the reset
     if (ready_low) begin
-      strv_ready(env, 0);
+      stream_tb_ready(env, 0);
       env.wait_sys(40 + $urandom_range(20));
     end
 
     // No pulse in the beats still in the datapath when the reset asserts, since the spec
     // does not say to the beat which of them reached the aligner; pulses in reset and in
     // the release window are ignored by rule and allowed
-    strv_wait_pulse_free(env, 0, 20);
+    stream_tb_wait_pulse_free(env, 0, 20);
     #($urandom_range(6000) * 1ps);
     reset_beats.push_back(env.conv.next_beat());
     lock_index.push_back(env.frame_model.lock_beats.size());
@@ -123,36 +123,36 @@ task automatic reset_adc(elb_env env, bit long_pulse, bit ready_low);
     env.set_adc_reset(1'b0);
 
     // First system cycle after the release
-    strv_conv_access_after_reset(env, "after adc_rst_n");
+    stream_tb_conv_access_after_reset(env, "after adc_rst_n");
     env.wait_sys(50);
-    if (ready_low) strv_ready(env, 90);
+    if (ready_low) stream_tb_ready(env, 90);
 
     // FRAME_CFG is back at its reset value: program the frame again, away from a pulse
-    strv_wait_pulse_free(env, 40, 20);
-    strv_write_frame_cfg_retry(env, 16, 4);
-    strv_wait_lock(env, 600);
+    stream_tb_wait_pulse_free(env, 40, 20);
+    stream_tb_write_frame_cfg_retry(env, 16, 4);
+    stream_tb_wait_lock(env, 600);
     env.wait_adc(600);
 
     // A reset alone raises no alarm; the framing model knows of no lost pulse
-    strv_read(env, REG_ALARM, alarm);
+    stream_tb_read(env, REG_ALARM, alarm);
     if (alarm[ALARM_FRAME] !== (env.frame_model.frame_alarms != 0) ||
         alarm[ALARM_UNDERFLOW] !== 1'b0)
-      env.fail($sformatf("strv: ALARM 0x%08h after a converter reset", alarm));
+      env.fail($sformatf("stream: ALARM 0x%08h after a converter reset", alarm));
   end
-  strv_finish(env, 1'b0);
+  stream_tb_finish(env, 1'b0);
   if (watch.valid_in_reset != 0)
-    env.fail($sformatf("strv: tvalid high in %0d cycles of system reset", watch.valid_in_reset));
+    env.fail($sformatf("stream: tvalid high in %0d cycles of system reset", watch.valid_in_reset));
   if (env.frame_model.converter_resets != resets_before + 2)
-    env.fail("strv: converter resets not seen by the model");
+    env.fail("stream: converter resets not seen by the model");
 
   // After each reset the stream starts again with the first block of the new lock
   foreach (reset_beats[r]) begin
-    resume = strv_resume_after(env, reset_beats[r]);
+    resume = stream_tb_resume_after(env, reset_beats[r]);
     if (lock_index[r] >= env.frame_model.lock_beats.size())
-      env.fail("strv: the framing model never relocked; stimulus error");
+      env.fail("stream: the framing model never relocked; stimulus error");
     else if (resume != longint'(env.frame_model.lock_beats[lock_index[r]]))
       env.fail($sformatf(
-               "strv: after the converter reset at beat %0d the stream resumed at beat %0d, lock returned at beat %0d",
+               "stream: after the converter reset at beat %0d the stream resumed at beat %0d, lock returned at beat %0d",
                reset_beats[r],
                resume,
                env.frame_model.lock_beats[lock_index[r]]
@@ -162,7 +162,7 @@ endtask
 
 // System reset: one sys_clk cycle or a long one, in mid-traffic
 task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
-  strv_reset_watch watch;
+  stream_tb_reset_watch watch;
   bit [31:0] alarm;
   bit [31:0] status;
   longint unsigned reset_beats[$];
@@ -170,20 +170,20 @@ task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
   longint resume;
 
   watch = new(env.axis_vif);
-  strv_setup(env, 8, 2);
+  stream_tb_setup(env, 8, 2);
   env.sb.drops_forbidden = 1'b0;
   env.axis.ready_mode = READY_RANDOM;
   env.axis.ready_percent = 90;
   fork
     watch.run();
   join_none
-  void'(strv_start_train(env, 16));
-  strv_wait_lock(env, 200);
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 200);
 
   for (int unsigned round = 0; round < 2; round++) begin
     env.wait_adc(400 + $urandom_range(40));
     if (ready_low) begin
-      strv_ready(env, 0);
+      stream_tb_ready(env, 0);
       env.wait_sys(40 + $urandom_range(20));
     end
     #($urandom_range(10000) * 1ps);
@@ -197,31 +197,31 @@ task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
     release_beats.push_back(env.conv.next_beat());
 
     // First cycle after the release: a system register, then a converter register
-    strv_sys_access_after_reset(env, "after sys_rst_n");
-    strv_conv_access_after_reset(env, "after sys_rst_n");
-    strv_ready(env, 100);
+    stream_tb_sys_access_after_reset(env, "after sys_rst_n");
+    stream_tb_conv_access_after_reset(env, "after sys_rst_n");
+    stream_tb_ready(env, 100);
     env.wait_adc(600);
 
     // Registers back to reset values, no alarm from the reset, lock kept
-    strv_read(env, REG_ALARM, alarm);
-    if (alarm != 0) env.fail($sformatf("strv: ALARM 0x%08h after a system reset", alarm));
+    stream_tb_read(env, REG_ALARM, alarm);
+    if (alarm != 0) env.fail($sformatf("stream: ALARM 0x%08h after a system reset", alarm));
     status = env.sys_vif.status;
-    if (status[STATUS_FRAME_LOCK] !== 1'b1) env.fail("strv: frame lock lost across a system reset");
+    if (status[STATUS_FRAME_LOCK] !== 1'b1) env.fail("stream: frame lock lost across a system reset");
     if (env.frame_model.loss_beats.size() != 0)
-      env.fail("strv: the framing model lost lock; stimulus error");
-    strv_ready(env, 90);
+      env.fail("stream: the framing model lost lock; stimulus error");
+    stream_tb_ready(env, 90);
   end
-  strv_finish(env, 1'b0);
+  stream_tb_finish(env, 1'b0);
   if (watch.valid_in_reset != 0)
-    env.fail($sformatf("strv: tvalid high in %0d cycles of system reset", watch.valid_in_reset));
+    env.fail($sformatf("stream: tvalid high in %0d cycles of system reset", watch.valid_in_reset));
 
   // Writing resumes at the first frame start once the system side is back, which takes
   // the synchronizers and the pointer handshake, well under one frame here
   foreach (reset_beats[r]) begin
-    resume = strv_resume_after(env, reset_beats[r]);
+    resume = stream_tb_resume_after(env, reset_beats[r]);
     if (resume < 0 || resume > longint'(release_beats[r] + 16 + 32))
       env.fail($sformatf(
-               "strv: after the system reset released at beat %0d the stream resumed at beat %0d",
+               "stream: after the system reset released at beat %0d the stream resumed at beat %0d",
                release_beats[r],
                resume
                ));
@@ -232,11 +232,11 @@ endtask
 // anchor, since the logic behind the port is still in reset
 task automatic reset_adc_pulse_in_reset(elb_env env);
   longint unsigned pulse;
-  strv_setup(env, 16, 1);
+  stream_tb_setup(env, 16, 1);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
-  void'(strv_start_train(env, 16));
-  strv_wait_lock(env, 200);
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 200);
   for (int unsigned round = 0; round < 3; round++) begin
     env.wait_adc(200 + $urandom_range(40));
     env.set_adc_reset(1'b1);
@@ -245,15 +245,15 @@ task automatic reset_adc_pulse_in_reset(elb_env env);
     // Release just after the edge that sampled a pulse
     pulse = env.conv.next_beat() + 16;
     pulse = pulse - (pulse - env.conv.sync_first) % 16;
-    strv_wait_beat(env, pulse + 1);
+    stream_tb_wait_beat(env, pulse + 1);
     #1;
     env.set_adc_reset(1'b0);
     if (!env.conv.beats[pulse].in_reset || !env.conv.beats[pulse].frame_sync)
-      env.fail("strv: the pulse was not sampled in reset; stimulus error");
-    strv_wait_lock(env, 200);
+      env.fail("stream: the pulse was not sampled in reset; stimulus error");
+    stream_tb_wait_lock(env, 200);
   end
   env.wait_adc(400);
-  strv_finish(env, 1'b0);
+  stream_tb_finish(env, 1'b0);
 endtask
 
 // After a converter reset the aligner ignores the pulses of beats sampled up to the
@@ -268,18 +268,18 @@ task automatic reset_adc_release_edges(elb_env env);
   int unsigned on_edge;
   longint resume;
   realtime delay;
-  strv_setup(env, 16, 1);
+  stream_tb_setup(env, 16, 1);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
-  void'(strv_start_train(env, 16));
-  strv_wait_lock(env, 200);
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 200);
 
   for (int unsigned round = 0; round < 4; round++) begin
     env.wait_adc(200 + $urandom_range(40));
 
     // Stop the train just after a pulse and reset before the next one is due, so no
     // missing pulse raises the frame alarm
-    strv_wait_beat(env, env.conv.next_beat() + 16 - (env.conv.next_beat() - env.conv.sync_first) % 16 + 1);
+    stream_tb_wait_beat(env, env.conv.next_beat() + 16 - (env.conv.next_beat() - env.conv.sync_first) % 16 + 1);
     env.conv.sync_enable = 1'b0;
     #($urandom_range(6000) * 1ps + 1ns);
     reset_beat = env.conv.next_beat();
@@ -298,24 +298,24 @@ task automatic reset_adc_release_edges(elb_env env);
     anchor = first_live + on_edge - 3;
     env.conv.set_sync_train(anchor, 16);
     expected_lock = (on_edge == 3 ? anchor : anchor + 16) + 4 * 16;
-    $display("strv: release %0t after an edge, first pulse on edge %0d after it (beat %0d)", delay,
+    $display("stream: release %0t after an edge, first pulse on edge %0d after it (beat %0d)", delay,
              on_edge, anchor);
 
-    strv_wait_lock(env, 300);
+    stream_tb_wait_lock(env, 300);
     if (lock_index >= env.frame_model.lock_beats.size() ||
         env.frame_model.lock_beats[lock_index] != expected_lock)
-      env.fail("strv: the framing model locked elsewhere; stimulus error");
+      env.fail("stream: the framing model locked elsewhere; stimulus error");
     env.wait_adc(300);
-    resume = strv_resume_after(env, reset_beat);
+    resume = stream_tb_resume_after(env, reset_beat);
     if (resume != longint'(expected_lock))
       env.fail($sformatf(
-               "strv: first pulse on edge %0d after the release: stream resumed at beat %0d, expected %0d",
+               "stream: first pulse on edge %0d after the release: stream resumed at beat %0d, expected %0d",
                on_edge,
                resume,
                expected_lock
                ));
   end
-  strv_finish(env);
+  stream_tb_finish(env);
 endtask
 
 // APB accesses around sys_rst_n: one held from before the release, which must not
@@ -333,12 +333,12 @@ task automatic reset_sys_apb(elb_env env);
   int unsigned word;
   bit held;
 
-  strv_setup(env, 8, 2);
+  stream_tb_setup(env, 8, 2);
   env.sb.drops_forbidden = 1'b0;
   env.axis.ready_mode = READY_RANDOM;
   env.axis.ready_percent = 90;
-  void'(strv_start_train(env, 16));
-  strv_wait_lock(env, 200);
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 200);
 
   // Kinds: system read, converter write, converter read; held from reset, then first cycle
   for (int unsigned round = 0; round < 12; round++) begin
@@ -346,7 +346,7 @@ task automatic reset_sys_apb(elb_env env);
     kind = round % 3;
     held = (round % 6) < 3;
     word = round % SUBADCS;
-    strv_read(env, REG_OFFSET0 + APB_ADDR_W'(4 * word), offset_before);
+    stream_tb_read(env, REG_OFFSET0 + APB_ADDR_W'(4 * word), offset_before);
     offset_value = 32'(sign_extend($urandom_range(8191), 13));
 
     // Reset asserted between two edges
@@ -390,21 +390,21 @@ task automatic reset_sys_apb(elb_env env);
     end
 
     if (item.timed_out || item.aborted)
-      env.fail($sformatf("strv: round %0d: access to 0x%03h never completed", round, item.addr));
+      env.fail($sformatf("stream: round %0d: access to 0x%03h never completed", round, item.addr));
     else if (item.ready_time <= release_time)
-      env.fail($sformatf("strv: round %0d: access to 0x%03h completed in reset", round, item.addr));
+      env.fail($sformatf("stream: round %0d: access to 0x%03h completed in reset", round, item.addr));
     if (!item.write && item.addr == REG_ALARM_MASK) begin
       if (item.slverr || item.rdata !== ALARM_MASK_RESET)
-        env.fail($sformatf("strv: round %0d: ALARM_MASK read 0x%08h pslverr %0b", round,
+        env.fail($sformatf("stream: round %0d: ALARM_MASK read 0x%08h pslverr %0b", round,
                            item.rdata, item.slverr));
       // Wait states are allowed on the first access after the reset, not on the next one
       env.apb.read(REG_ALARM_MASK, value, slverr);
       if (slverr || value !== ALARM_MASK_RESET || env.apb.last().wait_states != 0)
-        env.fail($sformatf("strv: round %0d: second ALARM_MASK read 0x%08h pslverr %0b, %0d wait states",
+        env.fail($sformatf("stream: round %0d: second ALARM_MASK read 0x%08h pslverr %0b, %0d wait states",
                            round, value, slverr, env.apb.last().wait_states));
     end else if (!item.write) begin
       if (!item.slverr && item.rdata !== env.frame_model.s.cfg_value)
-        env.fail($sformatf("strv: round %0d: FRAME_CFG read 0x%08h, expected 0x%08h", round,
+        env.fail($sformatf("stream: round %0d: FRAME_CFG read 0x%08h, expected 0x%08h", round,
                            item.rdata, env.frame_model.s.cfg_value));
     end else begin
       // A write cannot land before the release; the datapath model places the switch
@@ -412,10 +412,10 @@ task automatic reset_sys_apb(elb_env env);
         env.sb.expect_coef_write(WORD_OFFSET + word, offset_value,
                                  release_time > item.start_time ? release_time : item.start_time,
                                  item.ready_time);
-      strv_read(env, item.addr, value);
+      stream_tb_read(env, item.addr, value);
       if (value !== (item.slverr ? offset_before : offset_value))
         env.fail($sformatf(
-                 "strv: round %0d: OFFSET[%0d] reads 0x%08h after a write of 0x%08h with pslverr %0b (before 0x%08h)",
+                 "stream: round %0d: OFFSET[%0d] reads 0x%08h after a write of 0x%08h with pslverr %0b (before 0x%08h)",
                  round,
                  word,
                  value,
@@ -424,12 +424,12 @@ task automatic reset_sys_apb(elb_env env);
                  offset_before
                  ));
     end
-    $display("strv: round %0d: %s %s 0x%03h %s, %0d wait states", round,
+    $display("stream: round %0d: %s %s 0x%03h %s, %0d wait states", round,
              held ? "held from reset" : "first cycle", item.write ? "write" : "read", item.addr,
              item.slverr ? "pslverr" : "okay", item.wait_states);
   end
   env.wait_adc(300);
-  strv_finish(env, 1'b0);
+  stream_tb_finish(env, 1'b0);
 endtask
 
 task automatic reset_run_test(string name, elb_env env, output bit known);

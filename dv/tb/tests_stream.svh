@@ -4,31 +4,31 @@
 
 // Converter clock stop, applied by a tap bound into the testbench top (tests_upset.svh):
 // the clock is held low from just after a falling edge until released
-bit strv_clock_stop;
-int unsigned strv_clock_changes;
-event strv_clock_change;
+bit stream_tb_clock_stop;
+int unsigned stream_tb_clock_changes;
+event stream_tb_clock_change;
 
-task automatic strv_adc_clock_hold(elb_env env, bit stop);
+task automatic stream_tb_adc_clock_hold(elb_env env, bit stop);
   int unsigned changes_at_call;
-  changes_at_call = strv_clock_changes;
-  strv_clock_stop = stop;
-  ->strv_clock_change;
-  for (int unsigned steps = 0; steps < 100 && strv_clock_changes == changes_at_call; steps++) #1ns;
-  if (strv_clock_changes == changes_at_call) env.fail("strv: converter clock tap did not answer");
+  changes_at_call = stream_tb_clock_changes;
+  stream_tb_clock_stop = stop;
+  ->stream_tb_clock_change;
+  for (int unsigned steps = 0; steps < 100 && stream_tb_clock_changes == changes_at_call; steps++) #1ns;
+  if (stream_tb_clock_changes == changes_at_call) env.fail("stream: converter clock tap did not answer");
 endtask
 
 // tready held high or low, or random, always changed just after a clock edge
-function automatic void strv_ready(elb_env env, int unsigned percent);
+function automatic void stream_tb_ready(elb_env env, int unsigned percent);
   env.axis.ready_mode = READY_RANDOM;
   env.axis.ready_percent = percent;
 endfunction
 
-task automatic strv_wait_beat(elb_env env, longint unsigned beat);
+task automatic stream_tb_wait_beat(elb_env env, longint unsigned beat);
   while (env.conv.next_beat() < beat) @(posedge env.adc_vif.clk);
 endtask
 
 // FRAME_CFG over APB; an accepted write goes to the framing model with its landing window
-task automatic strv_write_frame_cfg(elb_env env, int unsigned len, int unsigned blocks,
+task automatic stream_tb_write_frame_cfg(elb_env env, int unsigned len, int unsigned blocks,
                                     output bit slverr);
   bit [31:0] value;
   elb_apb_access_t item;
@@ -48,28 +48,28 @@ task automatic strv_write_frame_cfg(elb_env env, int unsigned len, int unsigned 
   end
 endtask
 
-task automatic strv_read(elb_env env, bit [APB_ADDR_W-1:0] addr, output bit [31:0] data);
+task automatic stream_tb_read(elb_env env, bit [APB_ADDR_W-1:0] addr, output bit [31:0] data);
   bit slverr;
   env.apb.read(addr, data, slverr);
-  if (slverr) env.fail($sformatf("strv: read of 0x%03h returned pslverr", addr));
+  if (slverr) env.fail($sformatf("stream: read of 0x%03h returned pslverr", addr));
 endtask
 
 // The converter side may still be linking up after a reset, when PSLVERR is legal
-task automatic strv_write_frame_cfg_retry(elb_env env, int unsigned len, int unsigned blocks);
+task automatic stream_tb_write_frame_cfg_retry(elb_env env, int unsigned len, int unsigned blocks);
   bit slverr;
   bit [31:0] value;
   slverr = 1'b1;
   for (int unsigned attempt = 0; attempt < 8 && slverr; attempt++) begin
-    strv_write_frame_cfg(env, len, blocks, slverr);
+    stream_tb_write_frame_cfg(env, len, blocks, slverr);
     if (slverr) env.wait_adc(64);
   end
-  if (slverr) env.fail("strv: FRAME_CFG write refused long after reset");
+  if (slverr) env.fail("stream: FRAME_CFG write refused long after reset");
 
   // A write that returned OKAY has landed
   env.apb.read(REG_FRAME_CFG, value, slverr);
   if (slverr || value !== elb_frame_model::cfg_pack(len, blocks))
     env.fail($sformatf(
-             "strv: FRAME_CFG reads 0x%08h (pslverr %0b) after an OKAY write of 0x%08h",
+             "stream: FRAME_CFG reads 0x%08h (pslverr %0b) after an OKAY write of 0x%08h",
              value,
              slverr,
              elb_frame_model::cfg_pack(
@@ -79,7 +79,7 @@ task automatic strv_write_frame_cfg_retry(elb_env env, int unsigned len, int uns
 endtask
 
 // Random samples make every beat tell its own number
-task automatic strv_setup(elb_env env, int unsigned len, int unsigned blocks);
+task automatic stream_tb_setup(elb_env env, int unsigned len, int unsigned blocks);
   bit slverr;
   env.frame_model.set_variant(env.cfg.is_gos());
   env.conv.source = SRC_RANDOM;
@@ -87,11 +87,11 @@ task automatic strv_setup(elb_env env, int unsigned len, int unsigned blocks);
   env.cfg.block_len = len;
   env.cfg.blocks_per_frame = blocks;
   if (elb_frame_model::cfg_pack(len, blocks) != FRAME_CFG_RESET)
-    strv_write_frame_cfg_retry(env, len, blocks);
+    stream_tb_write_frame_cfg_retry(env, len, blocks);
 endtask
 
 // Starts a regular pulse train a little ahead of the converter
-function automatic longint unsigned strv_start_train(elb_env env, longint unsigned period);
+function automatic longint unsigned stream_tb_start_train(elb_env env, longint unsigned period);
   longint unsigned first;
   first = env.conv.next_beat() + 8 + longint'($urandom_range(int'(period)));
   env.conv.set_sync_train(first, period);
@@ -99,16 +99,16 @@ function automatic longint unsigned strv_start_train(elb_env env, longint unsign
 endfunction
 
 // Waits until the framing model has declared lock, or fails after the given beats
-task automatic strv_wait_lock(elb_env env, longint unsigned beats);
+task automatic stream_tb_wait_lock(elb_env env, longint unsigned beats);
   longint unsigned limit;
   limit = env.conv.next_beat() + beats;
   while (!env.frame_model.locked() && env.conv.next_beat() < limit) @(posedge env.adc_vif.clk);
-  if (!env.frame_model.locked()) env.fail("strv: the framing model never locked; stimulus error");
+  if (!env.frame_model.locked()) env.fail("stream: the framing model never locked; stimulus error");
 endtask
 
 // Waits until the last beat fed to the framing model sits at the given offset in its
 // block while locked
-task automatic strv_wait_block_offset(elb_env env, int unsigned offset, longint unsigned beats);
+task automatic stream_tb_wait_block_offset(elb_env env, int unsigned offset, longint unsigned beats);
   longint unsigned limit;
   limit = env.conv.next_beat() + beats;
   while (env.conv.next_beat() < limit) begin
@@ -117,11 +117,11 @@ task automatic strv_wait_block_offset(elb_env env, int unsigned offset, longint 
     if (env.frame_model.locked() && env.frame_model.s.position % env.frame_model.s.len_q == offset)
       return;
   end
-  env.fail("strv: no locked block offset reached; stimulus error");
+  env.fail("stream: no locked block offset reached; stimulus error");
 endtask
 
 // Counts cycles with tvalid low in_block a block while tready is high
-class strv_bubble_watch;
+class stream_tb_bubble_watch;
   virtual elb_axis_if vif;
   int unsigned bubbles;
   bit enable;
@@ -151,33 +151,33 @@ endclass
 
 // Alarm bits against the models: overflow when blocks were refused, frame when the
 // model lost lock to a pulse, underflow only where the test stopped the converter clock
-task automatic strv_check_alarms(elb_env env, bit expect_overflow, bit expect_frame, string when,
+task automatic stream_tb_check_alarms(elb_env env, bit expect_overflow, bit expect_frame, string when,
                                  bit expect_underflow = 1'b0);
   bit [31:0] alarm;
   bit [31:0] status;
-  strv_read(env, REG_ALARM, alarm);
+  stream_tb_read(env, REG_ALARM, alarm);
   status = env.sys_vif.status;
   if (alarm[ALARM_OVERFLOW] !== expect_overflow)
     env.fail(
         $sformatf(
-        "strv: %s: ALARM overflow %0b, expected %0b", when, alarm[ALARM_OVERFLOW], expect_overflow
+        "stream: %s: ALARM overflow %0b, expected %0b", when, alarm[ALARM_OVERFLOW], expect_overflow
         ));
   if (alarm[ALARM_FRAME] !== expect_frame)
     env.fail($sformatf(
-             "strv: %s: ALARM frame %0b, expected %0b", when, alarm[ALARM_FRAME], expect_frame));
+             "stream: %s: ALARM frame %0b, expected %0b", when, alarm[ALARM_FRAME], expect_frame));
   if (alarm[ALARM_UNDERFLOW] !== expect_underflow)
     env.fail($sformatf(
-             "strv: %s: ALARM underflow %0b, expected %0b", when, alarm[ALARM_UNDERFLOW],
+             "stream: %s: ALARM underflow %0b, expected %0b", when, alarm[ALARM_UNDERFLOW],
              expect_underflow));
   if (status[STATUS_OVERFLOW] !== alarm[ALARM_OVERFLOW] ||
       status[STATUS_UNDERFLOW] !== alarm[ALARM_UNDERFLOW])
-    env.fail($sformatf("strv: %s: status 0x%08h disagrees with ALARM 0x%08h", when, status, alarm));
+    env.fail($sformatf("stream: %s: status 0x%08h disagrees with ALARM 0x%08h", when, status, alarm));
 endtask
 
 // End of a stream test: stop the pulses so lock drops, drain, then check the stream,
 // DROP_COUNT and the alarms against the models. After a reset the overflow alarm may
 // hold a drop that the model counted as lost to the reset, so a reset test leaves it out.
-task automatic strv_finish(elb_env env, bit check_overflow = 1'b1, bit expect_underflow = 1'b0);
+task automatic stream_tb_finish(elb_env env, bit check_overflow = 1'b1, bit expect_underflow = 1'b0);
   bit [31:0] drops;
   bit [31:0] status;
   bit [31:0] alarm;
@@ -189,31 +189,31 @@ task automatic strv_finish(elb_env env, bit check_overflow = 1'b1, bit expect_un
   env.conv.sync_enable = 1'b0;
   env.conv.sync_extra.delete();
   env.wait_adc(int'(period) + 2 * BLOCK_LEN_MAX + 16);
-  strv_ready(env, 100);
+  stream_tb_ready(env, 100);
   env.drain(400);
   env.wait_sys(64);
 
   void'(env.check_stream());
   env.frame_model.drop_count_range(low, high);
-  strv_read(env, REG_DROP_COUNT, drops);
+  stream_tb_read(env, REG_DROP_COUNT, drops);
   if (drops < low || drops > high)
-    env.fail($sformatf("strv: DROP_COUNT %0d, model expects %0d..%0d", drops, low, high));
+    env.fail($sformatf("stream: DROP_COUNT %0d, model expects %0d..%0d", drops, low, high));
   if (check_overflow) begin
-    strv_check_alarms(env, env.frame_model.skipped_frames != 0, env.frame_model.frame_alarms != 0,
+    stream_tb_check_alarms(env, env.frame_model.skipped_frames != 0, env.frame_model.frame_alarms != 0,
                       "end of test", expect_underflow);
   end else begin
-    strv_read(env, REG_ALARM, alarm);
+    stream_tb_read(env, REG_ALARM, alarm);
     if (alarm[ALARM_UNDERFLOW] !== expect_underflow)
-      env.fail($sformatf("strv: end of test: ALARM underflow %0b, expected %0b",
+      env.fail($sformatf("stream: end of test: ALARM underflow %0b, expected %0b",
                          alarm[ALARM_UNDERFLOW], expect_underflow));
     if (alarm[ALARM_FRAME] !== 1'b1)
-      env.fail("strv: end of test: ALARM frame not set by the lost pulse");
+      env.fail("stream: end of test: ALARM frame not set by the lost pulse");
   end
   status = env.sys_vif.status;
   if (status[STATUS_LEVEL_LSB+:STATUS_LEVEL_W] != 0)
     env.fail($sformatf(
-             "strv: FIFO level %0d after the drain", status[STATUS_LEVEL_LSB+:STATUS_LEVEL_W]));
-  $display("strv: DROP_COUNT %0d, %s", drops, env.frame_model.summary());
+             "stream: FIFO level %0d after the drain", status[STATUS_LEVEL_LSB+:STATUS_LEVEL_W]));
+  $display("stream: DROP_COUNT %0d, %s", drops, env.frame_model.summary());
 endtask
 
 // Random tready over a random legal framing
@@ -222,70 +222,70 @@ task automatic stream_random_ready(elb_env env);
   int unsigned blocks;
   len = $urandom_range(BLOCK_LEN_MAX, 2);
   blocks = $urandom_range(4, 1);
-  $display("strv: L %0d, M %0d", len, blocks);
-  strv_setup(env, len, blocks);
+  $display("stream: L %0d, M %0d", len, blocks);
+  stream_tb_setup(env, len, blocks);
   env.sb.drops_forbidden = 1'b0;
   env.axis.ready_mode = READY_RANDOM;
   env.axis.ready_percent = $urandom_range(95, 70);
-  void'(strv_start_train(env, len * blocks));
-  strv_wait_lock(env, 8 * len * blocks + 64);
+  void'(stream_tb_start_train(env, len * blocks));
+  stream_tb_wait_lock(env, 8 * len * blocks + 64);
   env.wait_adc(3000);
   env.axis.ready_mode = READY_BURSTS;
   env.axis.burst_on_max = 60;
   env.axis.burst_off_max = 40;
   env.wait_adc(2000);
-  strv_finish(env);
+  stream_tb_finish(env);
 endtask
 
 // Full rate at the longest and shortest block: no drop, no bubble in_block a block
 task automatic stream_full_rate(elb_env env, int unsigned len, int unsigned blocks);
-  strv_bubble_watch watch;
+  stream_tb_bubble_watch watch;
   watch = new(env.axis_vif);
-  strv_setup(env, len, blocks);
+  stream_tb_setup(env, len, blocks);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
+  stream_tb_ready(env, 100);
   fork
     watch.run();
   join_none
-  void'(strv_start_train(env, len * blocks));
-  strv_wait_lock(env, 8 * len * blocks + 64);
+  void'(stream_tb_start_train(env, len * blocks));
+  stream_tb_wait_lock(env, 8 * len * blocks + 64);
   env.wait_adc(4000);
-  strv_check_alarms(env, 1'b0, 1'b0, "full rate, before the pulses stop");
-  strv_finish(env);
+  stream_tb_check_alarms(env, 1'b0, 1'b0, "full rate, before the pulses stop");
+  stream_tb_finish(env);
   watch.enable = 1'b0;
   if (watch.bubbles != 0)
-    env.fail($sformatf("strv: %0d cycles without tvalid in_block a block", watch.bubbles));
+    env.fail($sformatf("stream: %0d cycles without tvalid in_block a block", watch.bubbles));
   if (env.frame_model.accepted_blocks < 20)
-    env.fail($sformatf("strv: only %0d blocks on the stream", env.frame_model.accepted_blocks));
+    env.fail($sformatf("stream: only %0d blocks on the stream", env.frame_model.accepted_blocks));
 endtask
 
 // A long stall fills the FIFO: whole blocks dropped, overflow sticky, resume at a frame start
 task automatic stream_backpressure(elb_env env);
   bit [31:0] status;
-  strv_setup(env, 8, 4);
+  stream_tb_setup(env, 8, 4);
   env.sb.drops_forbidden = 1'b0;
-  strv_ready(env, 100);
-  void'(strv_start_train(env, 32));
-  strv_wait_lock(env, 400);
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 32));
+  stream_tb_wait_lock(env, 400);
   env.wait_adc(400);
-  strv_check_alarms(env, 1'b0, 1'b0, "before the stall");
+  stream_tb_check_alarms(env, 1'b0, 1'b0, "before the stall");
 
-  strv_ready(env, 0);
+  stream_tb_ready(env, 0);
   env.wait_sys(3000);
-  strv_ready(env, 100);
+  stream_tb_ready(env, 100);
   env.wait_adc(1500);
 
   // Overflow stays set with the stream flowing again
-  strv_check_alarms(env, 1'b1, 1'b0, "after the stall");
+  stream_tb_check_alarms(env, 1'b1, 1'b0, "after the stall");
   status = env.sys_vif.status;
-  if (status[STATUS_OVERFLOW] !== 1'b1) env.fail("strv: status overflow bit not sticky");
+  if (status[STATUS_OVERFLOW] !== 1'b1) env.fail("stream: status overflow bit not sticky");
 
   env.axis.ready_mode = READY_BURSTS;
   env.axis.burst_on_max = 20;
   env.axis.burst_off_max = 60;
   env.wait_adc(3000);
-  strv_finish(env);
-  if (env.frame_model.skipped_frames == 0) env.fail("strv: the stall dropped no block");
+  stream_tb_finish(env);
+  if (env.frame_model.skipped_frames == 0) env.fail("stream: the stall dropped no block");
 endtask
 
 // Frame pulses that jitter by one beat, go missing, or arrive extra in mid-block
@@ -297,12 +297,12 @@ task automatic stream_sync_faults(elb_env env);
   int unsigned kind;
   len = 4;
   period = 16;
-  strv_setup(env, len, 4);
+  stream_tb_setup(env, len, 4);
   env.sb.drops_forbidden = 1'b0;
   env.axis.ready_mode = READY_RANDOM;
   env.axis.ready_percent = 95;
-  first = strv_start_train(env, period);
-  strv_wait_lock(env, 200);
+  first = stream_tb_start_train(env, period);
+  stream_tb_wait_lock(env, 200);
 
   for (int unsigned round = 0; round < 12; round++) begin
     env.wait_adc(int'(period) * 3);
@@ -323,20 +323,20 @@ task automatic stream_sync_faults(elb_env env);
       4: env.conv.sync_extra[boundary+len] = 1'b1;
       default: begin
         // the whole train moves by one beat
-        strv_wait_beat(env, boundary - 4);
+        stream_tb_wait_beat(env, boundary - 4);
         env.conv.set_sync_train(boundary + 1, period);
       end
     endcase
-    $display("strv: pulse fault %0d at beat %0d", kind, boundary);
+    $display("stream: pulse fault %0d at beat %0d", kind, boundary);
     // Lock must come back: four more frames after the last anchor
     env.wait_adc(int'(period) * 8);
-    strv_wait_lock(env, period * 8);
+    stream_tb_wait_lock(env, period * 8);
   end
-  strv_finish(env);
+  stream_tb_finish(env);
   if (env.frame_model.frame_alarms < 12)
     env.fail(
         $sformatf(
-        "strv: only %0d frame alarms in the model; stimulus error", env.frame_model.frame_alarms));
+        "stream: only %0d frame alarms in the model; stimulus error", env.frame_model.frame_alarms));
 endtask
 
 // Loss of lock and realignment on a block boundary in_block a frame
@@ -346,37 +346,37 @@ task automatic stream_realign(elb_env env);
   int unsigned len;
   len = 8;
   period = 24;
-  strv_setup(env, len, 3);
+  stream_tb_setup(env, len, 3);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
-  void'(strv_start_train(env, period));
-  strv_wait_lock(env, 200);
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, period));
+  stream_tb_wait_lock(env, 200);
 
   // The train moves forward to the second block boundary of a frame: the frame boundary
   // sees no pulse, lock drops there, and the new phase is anchored one block later
   env.wait_adc(int'(period) * 3);
   boundary = env.conv.next_beat() + 2 * period;
   boundary = boundary - (boundary - env.conv.sync_first) % period;
-  strv_wait_beat(env, boundary - period + 2);
+  stream_tb_wait_beat(env, boundary - period + 2);
   env.conv.set_sync_train(boundary + len, period);
   env.wait_adc(int'(period) * 8);
-  strv_wait_lock(env, period * 8);
+  stream_tb_wait_lock(env, period * 8);
 
   // The train moves back to a block boundary in_block the current frame: a moved pulse, and
   // the block that would start on it is not written
   env.wait_adc(int'(period) * 3);
   boundary = env.conv.next_beat() + 2 * period;
   boundary = boundary - (boundary - env.conv.sync_first) % period;
-  strv_wait_beat(env, boundary - period + 2);
+  stream_tb_wait_beat(env, boundary - period + 2);
   env.conv.set_sync_train(boundary + len, period);
   env.conv.sync_extra[boundary-period+len] = 1'b1;
   env.wait_adc(int'(period) * 8);
-  strv_wait_lock(env, period * 8);
+  stream_tb_wait_lock(env, period * 8);
   env.wait_adc(int'(period) * 4);
-  strv_finish(env);
+  stream_tb_finish(env);
   if (env.frame_model.lock_beats.size() < 3)
     env.fail($sformatf(
-             "strv: %0d locks in the model; stimulus error", env.frame_model.lock_beats.size()));
+             "stream: %0d locks in the model; stimulus error", env.frame_model.lock_beats.size()));
 endtask
 
 // FRAME_CFG written in mid-block while locked and under backpressure, then in CONFIRM
@@ -390,31 +390,31 @@ task automatic stream_cfg_midblock(elb_env env, bit backpressure);
   longint unsigned anchor;
   lens   = '{24, 32, 20, 16};
   counts = '{3, 1, 2, 4};
-  strv_setup(env, 16, 2);
+  stream_tb_setup(env, 16, 2);
   env.sb.drops_forbidden = !backpressure;
   if (backpressure) env.axis.ready_mode = READY_BURSTS;
-  else strv_ready(env, 100);
+  else stream_tb_ready(env, 100);
   env.axis.burst_on_max  = 30;
   env.axis.burst_off_max = 30;
-  void'(strv_start_train(env, 32));
-  strv_wait_lock(env, 300);
+  void'(stream_tb_start_train(env, 32));
+  stream_tb_wait_lock(env, 300);
 
   foreach (lens[i]) begin
     env.wait_adc(200);
     // The write acts lag beats behind its landing edge, so start it lag beats into the
     // block to have it act a few beats after the block start
-    strv_wait_block_offset(env, env.frame_model.lag + 1, 400);
+    stream_tb_wait_block_offset(env, env.frame_model.lag + 1, 400);
     len = lens[i];
     blocks = counts[i];
-    strv_write_frame_cfg(env, len, blocks, slverr);
-    if (slverr) env.fail("strv: FRAME_CFG write refused while locked");
-    $display("strv: FRAME_CFG L %0d M %0d written while locked", len, blocks);
+    stream_tb_write_frame_cfg(env, len, blocks, slverr);
+    if (slverr) env.fail("stream: FRAME_CFG write refused while locked");
+    $display("stream: FRAME_CFG L %0d M %0d written while locked", len, blocks);
 
     // New train once the current block has ended
     period = len * blocks;
-    strv_wait_beat(env, env.frame_model.block_end() + 4);
-    void'(strv_start_train(env, period));
-    strv_wait_lock(env, 8 * period + 64);
+    stream_tb_wait_beat(env, env.frame_model.block_end() + 4);
+    void'(stream_tb_start_train(env, period));
+    stream_tb_wait_lock(env, 8 * period + 64);
   end
 
   // The train jumps (a moved pulse), and the same FRAME_CFG written in CONFIRM, away
@@ -422,36 +422,36 @@ task automatic stream_cfg_midblock(elb_env env, bit backpressure);
   env.wait_adc(100);
   anchor = env.conv.next_beat() + 8 + 32;
   env.conv.set_sync_train(anchor, 64);
-  strv_wait_beat(env, anchor + 24);
-  strv_write_frame_cfg(env, 16, 4, slverr);
-  if (slverr) env.fail("strv: FRAME_CFG write refused in CONFIRM");
-  strv_wait_lock(env, 8 * 64 + 64);
+  stream_tb_wait_beat(env, anchor + 24);
+  stream_tb_write_frame_cfg(env, 16, 4, slverr);
+  if (slverr) env.fail("stream: FRAME_CFG write refused in CONFIRM");
+  stream_tb_wait_lock(env, 8 * 64 + 64);
   if (env.frame_model.lock_beats.size() > 0 &&
       env.frame_model.lock_beats[env.frame_model.lock_beats.size()-1] != anchor + 5 * 64)
-    env.fail("strv: the model did not restart the count; stimulus error");
+    env.fail("stream: the model did not restart the count; stimulus error");
   env.wait_adc(400);
-  strv_finish(env);
+  stream_tb_finish(env);
 endtask
 
 // A pulse train at a multiple of the programmed period misses every other boundary in
 // CONFIRM, so the aligner keeps going back to SEARCH and never locks
 task automatic stream_confirm_missing(elb_env env);
   bit [31:0] frame_status;
-  strv_setup(env, 16, 1);
+  stream_tb_setup(env, 16, 1);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
-  void'(strv_start_train(env, 32 + 32 * $urandom_range(1)));
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 32 + 32 * $urandom_range(1)));
   for (int unsigned i = 0; i < 8; i++) begin
     env.wait_adc(400);
-    strv_read(env, REG_FRAME_STATUS, frame_status);
+    stream_tb_read(env, REG_FRAME_STATUS, frame_status);
     if (frame_status[1:0] == FRAME_LOCKED || env.sys_vif.status[STATUS_FRAME_LOCK] !== 1'b0)
       env.fail(
           $sformatf(
-          "strv: locked with a pulse missing every other frame, FRAME_STATUS 0x%08h", frame_status
+          "stream: locked with a pulse missing every other frame, FRAME_STATUS 0x%08h", frame_status
           ));
   end
-  strv_finish(env);
-  if (env.frame_model.lock_beats.size() != 0) env.fail("strv: the model locked; stimulus error");
+  stream_tb_finish(env);
+  if (env.frame_model.lock_beats.size() != 0) env.fail("stream: the model locked; stimulus error");
 endtask
 
 // FRAME_CFG written in CONFIRM a few beats after the anchor pulse: the aligner returns to
@@ -460,28 +460,28 @@ endtask
 task automatic stream_cfg_after_anchor(elb_env env);
   longint unsigned pulse;
   longint unsigned period;
-  strv_setup(env, 16, 1);
+  stream_tb_setup(env, 16, 1);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
+  stream_tb_ready(env, 100);
   period = 64;
   for (int unsigned round = 0; round < 3; round++) begin
-    void'(strv_start_train(env, period));
+    void'(stream_tb_start_train(env, period));
     pulse = env.conv.sync_first;
     // Landing edges after pulse + lag act on beats after the anchor
-    strv_wait_beat(env, pulse + env.frame_model.lag + 1 + round);
-    strv_write_frame_cfg_retry(env, 16, 4);
-    strv_wait_lock(env, 8 * period);
+    stream_tb_wait_beat(env, pulse + env.frame_model.lag + 1 + round);
+    stream_tb_write_frame_cfg_retry(env, 16, 4);
+    stream_tb_wait_lock(env, 8 * period);
     if (env.frame_model.lock_beats[env.frame_model.lock_beats.size()-1] != pulse + 5 * period)
-      env.fail("strv: the model did not restart at the write; stimulus error");
+      env.fail("stream: the model did not restart at the write; stimulus error");
     env.wait_adc(400);
 
     // Back to M = 1 for the next round, away from any pulse
     env.conv.sync_enable = 1'b0;
     env.wait_adc(200);
-    strv_write_frame_cfg_retry(env, 16, 1);
+    stream_tb_write_frame_cfg_retry(env, 16, 1);
     env.wait_adc(100);
   end
-  strv_finish(env);
+  stream_tb_finish(env);
 endtask
 
 // The converter clock stops inside a released block: tvalid drops once the FIFO has run
@@ -494,13 +494,13 @@ task automatic stream_underflow(elb_env env);
   int unsigned hold;
   int unsigned idle;
   int unsigned moved;
-  strv_setup(env, 32, 1);
+  stream_tb_setup(env, 32, 1);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
-  void'(strv_start_train(env, 32));
-  strv_wait_lock(env, 400);
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 32));
+  stream_tb_wait_lock(env, 400);
   env.wait_adc(300);
-  strv_check_alarms(env, 1'b0, 1'b0, "before the clock stops");
+  stream_tb_check_alarms(env, 1'b0, 1'b0, "before the clock stops");
 
   for (int unsigned round = 0; round < 3; round++) begin
     // A few beats into a block on the stream
@@ -508,7 +508,7 @@ task automatic stream_underflow(elb_env env);
     while (!(env.axis_vif.mon_cb.tvalid === 1'b1 && env.axis_vif.mon_cb.tready === 1'b1 &&
              env.axis_vif.mon_cb.tuser === 1'b1));
     env.wait_sys(2 * round);
-    strv_adc_clock_hold(env, 1'b1);
+    stream_tb_adc_clock_hold(env, 1'b1);
 
     hold  = 150 + $urandom_range(250);
     idle  = 0;
@@ -518,42 +518,42 @@ task automatic stream_underflow(elb_env env);
       if (env.axis_vif.mon_cb.tvalid === 1'b1) begin
         moved++;
         if (env.axis_vif.mon_cb.tlast === 1'b1)
-          env.fail("strv: block ended while the converter clock was stopped");
+          env.fail("stream: block ended while the converter clock was stopped");
       end else begin
         idle++;
       end
     end
     if (moved >= 32 || idle + 40 < hold)
-      env.fail($sformatf("strv: clock stopped %0d cycles, tvalid high in %0d of them", hold, moved));
+      env.fail($sformatf("stream: clock stopped %0d cycles, tvalid high in %0d of them", hold, moved));
 
     status = env.sys_vif.status;
-    strv_read(env, REG_ALARM, alarm);
+    stream_tb_read(env, REG_ALARM, alarm);
     if (alarm[ALARM_UNDERFLOW] !== 1'b1 || status[STATUS_UNDERFLOW] !== 1'b1)
       env.fail($sformatf(
-               "strv: converter clock stopped in a block: ALARM 0x%08h, status 0x%08h",
+               "stream: converter clock stopped in a block: ALARM 0x%08h, status 0x%08h",
                alarm,
                status
                ));
-    if (alarm[ALARM_OVERFLOW] !== 1'b0) env.fail("strv: underflow raised the overflow alarm");
-    $display("strv: clock stop %0d: %0d cycles, %0d beats streamed, ALARM 0x%08h", round, hold,
+    if (alarm[ALARM_OVERFLOW] !== 1'b0) env.fail("stream: underflow raised the overflow alarm");
+    $display("stream: clock stop %0d: %0d cycles, %0d beats streamed, ALARM 0x%08h", round, hold,
              moved, alarm);
 
-    strv_adc_clock_hold(env, 1'b0);
+    stream_tb_adc_clock_hold(env, 1'b0);
     env.wait_adc(200);
     // The alarm is sticky until cleared
-    strv_read(env, REG_ALARM, alarm);
-    if (alarm[ALARM_UNDERFLOW] !== 1'b1) env.fail("strv: underflow alarm not sticky");
+    stream_tb_read(env, REG_ALARM, alarm);
+    if (alarm[ALARM_UNDERFLOW] !== 1'b1) env.fail("stream: underflow alarm not sticky");
     if (round < 2) begin
       env.apb.write(REG_ALARM, 32'h1 << ALARM_UNDERFLOW, slverr);
-      if (slverr) env.fail("strv: ALARM clear returned pslverr");
+      if (slverr) env.fail("stream: ALARM clear returned pslverr");
       env.wait_sys(4);
-      strv_read(env, REG_ALARM, alarm);
+      stream_tb_read(env, REG_ALARM, alarm);
       if (alarm[ALARM_UNDERFLOW] !== 1'b0 || env.sys_vif.status[STATUS_UNDERFLOW] !== 1'b0)
-        env.fail($sformatf("strv: ALARM 0x%08h after clearing the underflow bit", alarm));
+        env.fail($sformatf("stream: ALARM 0x%08h after clearing the underflow bit", alarm));
     end
     env.wait_adc(100);
   end
-  strv_finish(env, 1'b1, 1'b1);
+  stream_tb_finish(env, 1'b1, 1'b1);
 endtask
 
 // Lock lost and regained inside one admitted block: the block is written whole, the
@@ -566,21 +566,21 @@ task automatic stream_overlap_relock(elb_env env);
   longint unsigned landed;
   longint unsigned moved;
   bit [31:0] drops;
-  strv_setup(env, 32, 1);
+  stream_tb_setup(env, 32, 1);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
+  stream_tb_ready(env, 100);
 
   for (int unsigned round = 0; round < 2; round++) begin
-    void'(strv_start_train(env, 32));
-    strv_wait_lock(env, 400);
+    void'(stream_tb_start_train(env, 32));
+    stream_tb_wait_lock(env, 400);
     env.wait_adc(200);
 
     // The write acts a beat or two after the block start and drops lock at the next one,
     // unless a moved pulse comes first
-    strv_wait_block_offset(env, env.frame_model.lag, 400);
+    stream_tb_wait_block_offset(env, env.frame_model.lag, 400);
     start = env.frame_model.last_beat - env.frame_model.lag;
-    strv_write_frame_cfg(env, 1, 2, slverr);
-    if (slverr) env.fail("strv: FRAME_CFG write refused while locked");
+    stream_tb_write_frame_cfg(env, 1, 2, slverr);
+    if (slverr) env.fail("stream: FRAME_CFG write refused while locked");
     landed = env.conv.last_edge_before(env.apb.last().ready_time) - env.frame_model.lag;
 
     // Moved pulse at an odd offset, then a pulse every other beat: lock five pulses on,
@@ -590,30 +590,30 @@ task automatic stream_overlap_relock(elb_env env);
     if ((moved - start) % 2 == 0) moved++;
     if (moved + 8 > start + 31) begin
       env.fail($sformatf(
-               "strv: FRAME_CFG write took until beat %0d, block at %0d; stimulus error",
+               "stream: FRAME_CFG write took until beat %0d, block at %0d; stimulus error",
                env.conv.next_beat(),
                start
                ));
       break;
     end
     env.conv.set_sync_train(moved, 2);
-    strv_wait_beat(env, start + 40);
+    stream_tb_wait_beat(env, start + 40);
     if (!env.frame_model.locked() || env.frame_model.s.overlap_starts == 0)
-      env.fail("strv: the model saw no start inside the open block; stimulus error");
-    $display("strv: block at %0d, L 1 M 2 acts by beat %0d, moved pulse at %0d, %0d starts overlapped",
+      env.fail("stream: the model saw no start inside the open block; stimulus error");
+    $display("stream: block at %0d, L 1 M 2 acts by beat %0d, moved pulse at %0d, %0d starts overlapped",
              start, landed, moved, env.frame_model.s.overlap_starts);
     env.wait_adc(300);
 
     // Back to L 32 M 1 away from any pulse
     env.conv.sync_enable = 1'b0;
     env.wait_adc(40);
-    strv_write_frame_cfg(env, 32, 1, slverr);
-    if (slverr) env.fail("strv: FRAME_CFG write refused in SEARCH");
+    stream_tb_write_frame_cfg(env, 32, 1, slverr);
+    if (slverr) env.fail("stream: FRAME_CFG write refused in SEARCH");
     env.wait_adc(40);
   end
-  strv_read(env, REG_DROP_COUNT, drops);
-  if (drops != 0) env.fail($sformatf("strv: DROP_COUNT %0d after overlapped block starts", drops));
-  strv_finish(env);
+  stream_tb_read(env, REG_DROP_COUNT, drops);
+  if (drops != 0) env.fail($sformatf("stream: DROP_COUNT %0d after overlapped block starts", drops));
+  stream_tb_finish(env);
 endtask
 
 task automatic stream_run_test(string name, elb_env env, output bit known);

@@ -122,26 +122,26 @@ endmodule
 
 // Converter clock stop for the underflow test: the clock is forced low just after a
 // falling edge, so no edge is shortened, and runs on from the generator when released
-module strv_adc_clock_tap;
+module stream_tb_adc_clock_tap;
   import elb_tb_pkg::*;
 
   always begin
-    @(strv_clock_change);
-    if (strv_clock_stop) begin
+    @(stream_tb_clock_change);
+    if (stream_tb_clock_stop) begin
       @(negedge tb_elb_tiadc.adc_clk);
       #1;
       force tb_elb_tiadc.adc_clk = 1'b0;
     end else begin
       release tb_elb_tiadc.adc_clk;
     end
-    strv_clock_changes++;
+    stream_tb_clock_changes++;
   end
 endmodule
 
 bind elb_tmr_reg elb_upset_tmr_tap #(.WIDTH(WIDTH)) u_upset_tap (.clk(clk));
 bind elb_reset_sync elb_upset_reset_tap u_upset_tap (.clk(clk));
 bind elb_sync elb_upset_sync_tap #(.WIDTH(WIDTH)) u_upset_sync_tap (.clk(clk));
-bind tb_elb_tiadc strv_adc_clock_tap u_strv_adc_clock_tap ();
+bind tb_elb_tiadc stream_tb_adc_clock_tap u_stream_tb_adc_clock_tap ();
 
 `else
 
@@ -186,7 +186,7 @@ task automatic upset_inject(int site, int unsigned copy, int unsigned bit_index)
   upset_target = -1;
 endtask
 
-function automatic bit strv_contains(string text, string word);
+function automatic bit stream_tb_contains(string text, string word);
   if (word.len() == 0) return 1'b1;
   for (int i = 0; i + word.len() <= text.len(); i++)
   if (text.substr(i, i + word.len() - 1) == word) return 1'b1;
@@ -200,7 +200,7 @@ function automatic void upset_find(upset_kind_e kind, string words[$], ref int s
   foreach (upset_paths[i]) begin
     if (upset_kinds[i] != kind) continue;
     ok = 1'b1;
-    foreach (words[w]) if (!strv_contains(upset_paths[i], words[w])) ok = 1'b0;
+    foreach (words[w]) if (!stream_tb_contains(upset_paths[i], words[w])) ok = 1'b0;
     if (ok) sites.push_back(i);
   end
 endfunction
@@ -212,18 +212,18 @@ task automatic upset_snapshot(elb_env env, ref bit [31:0] values[$]);
   bit [APB_ADDR_W-1:0] addr;
   values.delete();
   for (int unsigned k = 0; k < 4; k++) begin
-    strv_read(env, REG_GAIN0 + APB_ADDR_W'(4 * k), value);
+    stream_tb_read(env, REG_GAIN0 + APB_ADDR_W'(4 * k), value);
     values.push_back(value);
-    strv_read(env, REG_OFFSET0 + APB_ADDR_W'(4 * k), value);
+    stream_tb_read(env, REG_OFFSET0 + APB_ADDR_W'(4 * k), value);
     values.push_back(value);
   end
-  strv_read(env, REG_FRAME_CFG, value);
+  stream_tb_read(env, REG_FRAME_CFG, value);
   values.push_back(value);
-  strv_read(env, REG_DROP_COUNT, value);
+  stream_tb_read(env, REG_DROP_COUNT, value);
   values.push_back(value);
-  strv_read(env, REG_ALARM, value);
+  stream_tb_read(env, REG_ALARM, value);
   values.push_back(value);
-  strv_read(env, REG_ALARM_MASK, value);
+  stream_tb_read(env, REG_ALARM_MASK, value);
   values.push_back(value);
 endtask
 
@@ -236,11 +236,11 @@ task automatic upset_sweep(elb_env env, upset_kind_e kind, string words[$], int 
   int unsigned done;
   int unsigned applied;
 
-  strv_setup(env, 8, 3);
+  stream_tb_setup(env, 8, 3);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, 100);
-  void'(strv_start_train(env, 24));
-  strv_wait_lock(env, 300);
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 24));
+  stream_tb_wait_lock(env, 300);
   env.wait_adc(200);
   upset_snapshot(env, values_before);
 
@@ -252,11 +252,11 @@ task automatic upset_sweep(elb_env env, upset_kind_e kind, string words[$], int 
     sites.delete();
     foreach (base[i]) repeat (3) sites.push_back(base[i]);
   end
-  $display("strv: %0d upset sites registered, %0d selected", upset_paths.size(), sites.size());
+  $display("stream: %0d upset sites registered, %0d selected", upset_paths.size(), sites.size());
   if ($test$plusargs("UPSET_LIST"))
     foreach (sites[i])
-      $display("strv: site %s width %0d", upset_paths[sites[i]], upset_widths[sites[i]]);
-  if (sites.size() == 0) env.fail("strv: no upset site matches; the taps are not bound");
+      $display("stream: site %s width %0d", upset_paths[sites[i]], upset_widths[sites[i]]);
+  if (sites.size() == 0) env.fail("stream: no upset site matches; the taps are not bound");
   if (kind != UPSET_RESET_SYNC) sites.shuffle();
   done = 0;
   foreach (sites[i]) begin
@@ -264,28 +264,28 @@ task automatic upset_sweep(elb_env env, upset_kind_e kind, string words[$], int 
     applied = upset_done;
     upset_inject(sites[i], (kind == UPSET_RESET_SYNC) ? done % 3 : $urandom_range(2), $urandom);
     if (upset_done == applied)
-      env.fail($sformatf("strv: upset of %s not applied", upset_paths[sites[i]]));
+      env.fail($sformatf("stream: upset of %s not applied", upset_paths[sites[i]]));
     if (kind == UPSET_RESET_SYNC)
-      $display("strv: upset %0d: %s copy %0d", done, upset_paths[sites[i]], upset_copy);
+      $display("stream: upset %0d: %s copy %0d", done, upset_paths[sites[i]], upset_copy);
     env.wait_adc((kind == UPSET_RESET_SYNC) ? 200 : 3 + $urandom_range(5));
     done++;
   end
-  $display("strv: %0d upsets injected", done);
+  $display("stream: %0d upsets injected", done);
 
   env.wait_adc(200);
   upset_snapshot(env, values_after);
   foreach (values_before[i]) begin
     if (values_after[i] !== values_before[i])
       env.fail($sformatf(
-               "strv: register %0d read 0x%08h before the upsets, 0x%08h after",
+               "stream: register %0d read 0x%08h before the upsets, 0x%08h after",
                i,
                values_before[i],
                values_after[i]
                ));
   end
-  strv_finish(env);
+  stream_tb_finish(env);
   if (env.frame_model.frame_alarms != 1 || env.frame_model.lock_beats.size() != 1)
-    env.fail("strv: the framing model saw lock changes; stimulus error");
+    env.fail("stream: the framing model saw lock changes; stimulus error");
 endtask
 
 typedef class elb_regs_test;
@@ -341,36 +341,36 @@ task automatic upset_sync_copies(elb_env env);
   if ($value$plusargs("UPSET_PER_SITE=%d", setting)) per_site = setting;
   len = $urandom_range(BLOCK_LEN_MAX, 4);
   blocks = $urandom_range(4, 1);
-  $display("upv: L %0d, M %0d, %0d upsets per synchronizer", len, blocks, per_site);
+  $display("upset: L %0d, M %0d, %0d upsets per synchronizer", len, blocks, per_site);
 
   // Full rate, and the reader keeps ahead of the writer on average, so nothing may drop
-  strv_setup(env, len, blocks);
+  stream_tb_setup(env, len, blocks);
   env.sb.drops_forbidden = 1'b1;
-  strv_ready(env, $urandom_range(96, 90));
+  stream_tb_ready(env, $urandom_range(96, 90));
   regs = new(env);
   regs.start_sampler();
   regs.model.conv_linked();
   regs.model.apply_write(REG_FRAME_CFG, elb_frame_model::cfg_pack(len, blocks), 4'hF);
-  void'(strv_start_train(env, len * blocks));
-  strv_wait_lock(env, 8 * len * blocks + 64);
+  void'(stream_tb_start_train(env, len * blocks));
+  stream_tb_wait_lock(env, 8 * len * blocks + 64);
   env.wait_adc(200);
-  strv_check_alarms(env, 1'b0, 1'b0, "before the upsets");
+  stream_tb_check_alarms(env, 1'b0, 1'b0, "before the upsets");
   regs.irq_allowed = 1'b0;
 
   upset_find(UPSET_SYNC, none, sites);
-  $display("upv: %0d upset sites registered, %0d synchronizers", upset_paths.size(),
+  $display("upset: %0d upset sites registered, %0d synchronizers", upset_paths.size(),
            sites.size());
-  if (sites.size() == 0) env.fail("upv: no elb_sync instance found; the taps are not bound");
+  if (sites.size() == 0) env.fail("upset: no elb_sync instance found; the taps are not bound");
   pointer_sites = 0;
   foreach (sites[i]) begin
     hits[sites[i]] = 0;
     if (upset_widths[sites[i]] == FIFO_PTR_W) pointer_sites++;
     if ($test$plusargs("UPSET_LIST"))
-      $display("upv: site %s width %0d", upset_paths[sites[i]], upset_widths[sites[i]]);
+      $display("upset: site %s width %0d", upset_paths[sites[i]], upset_widths[sites[i]]);
     repeat (per_site) plan.push_back(sites[i]);
   end
   if (sites.size() != 0 && pointer_sites == 0)
-    env.fail("upv: no synchronizer of pointer width found");
+    env.fail("upset: no synchronizer of pointer width found");
   plan.shuffle();
 
   // Upsets and register traffic side by side. Each upset has left every flop before the
@@ -385,7 +385,7 @@ task automatic upset_sync_copies(elb_env env);
         applied = upset_done;
         upset_inject(plan[i], $urandom_range(1), $urandom);
         if (upset_done == applied) begin
-          env.fail($sformatf("upv: upset of %s not applied", upset_paths[plan[i]]));
+          env.fail($sformatf("upset: upset of %s not applied", upset_paths[plan[i]]));
         end else begin
           hits[plan[i]]++;
           if (upset_widths[plan[i]] == FIFO_PTR_W) begin
@@ -399,17 +399,17 @@ task automatic upset_sync_copies(elb_env env);
     end
     upset_register_traffic(regs, running, accesses);
   join
-  $display("upv: %0d upsets, on the pointers %0d from 0 to 1 and %0d from 1 to 0, %0d register accesses",
+  $display("upset: %0d upsets, on the pointers %0d from 0 to 1 and %0d from 1 to 0, %0d register accesses",
            plan.size(), pointer_rises, pointer_falls, accesses);
 
   foreach (sites[i]) begin
     if (hits[sites[i]] == 0)
-      env.fail($sformatf("upv: no upset landed in %s", upset_paths[sites[i]]));
+      env.fail($sformatf("upset: no upset landed in %s", upset_paths[sites[i]]));
   end
   if (pointer_sites != 0 && (pointer_rises == 0 || pointer_falls == 0))
-    env.fail("upv: the pointer synchronizers did not see both flip directions");
-  if (upset_missed != 0) env.fail($sformatf("upv: %0d forced flops did not hold the flip", upset_missed));
-  if (accesses == 0) env.fail("upv: no register access during the upsets");
+    env.fail("upset: the pointer synchronizers did not see both flip directions");
+  if (upset_missed != 0) env.fail($sformatf("upset: %0d forced flops did not hold the flip", upset_missed));
+  if (accesses == 0) env.fail("upset: no register access during the upsets");
 
   // Registers and alarms after the upsets, then the stream against the model
   env.wait_adc(200);
@@ -417,17 +417,17 @@ task automatic upset_sync_copies(elb_env env);
     if (regs.model.regs[i].conv_side && !regs.model.regs[i].volatile_value)
       regs.read_check(regs.model.regs[i].addr, {"after the upsets ", regs.model.regs[i].name});
   end
-  strv_read(env, REG_ALARM_MASK, value);
+  stream_tb_read(env, REG_ALARM_MASK, value);
   if (value !== regs.model.get("ALARM_MASK"))
-    env.fail($sformatf("upv: ALARM_MASK 0x%08h after the upsets", value));
-  strv_check_alarms(env, 1'b0, 1'b0, "after the upsets");
+    env.fail($sformatf("upset: ALARM_MASK 0x%08h after the upsets", value));
+  stream_tb_check_alarms(env, 1'b0, 1'b0, "after the upsets");
   regs.check_irq("after the upsets ");
   regs.irq_allowed = 1'b1;
-  strv_finish(env);
+  stream_tb_finish(env);
   if (env.frame_model.frame_alarms != 1 || env.frame_model.lock_beats.size() != 1)
-    env.fail("upv: the framing model saw lock changes; stimulus error");
+    env.fail("upset: the framing model saw lock changes; stimulus error");
   if (env.frame_model.accepted_blocks < 20)
-    env.fail($sformatf("upv: only %0d blocks on the stream", env.frame_model.accepted_blocks));
+    env.fail($sformatf("upset: only %0d blocks on the stream", env.frame_model.accepted_blocks));
 endtask
 
 task automatic upset_run_test(string name, elb_env env, output bit known);
