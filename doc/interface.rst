@@ -449,7 +449,8 @@ at one ``adc_clk`` edge in the same interval.
      - RO
      - 0x00011000
      - bits 1:0 aligner state (0 SEARCH, 1 CONFIRM, 2 LOCKED), bits 4:2
-       agreement count, bits 13:8 latched L, bits 31:16 latched M
+       agreement count (4 while locked), bits 13:8 latched L, bits 31:16
+       latched M
    * - 0x208
      - ``DROP_COUNT``
      - RO
