@@ -29,7 +29,7 @@ include syn/synth.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test synth pnr gls equiv mutant mutants tools-check clean
+.PHONY: ci lint elab test coverage synth pnr gls equiv mutant mutants tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
@@ -79,6 +79,25 @@ test:
 	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
 	  --build-cmd '$(VERILATOR_BUILD)' --run-cmd '$(VERILATOR_RUN)' --fail-re '$(VERILATOR_FAIL_RE)' || true
 	@$(RUN_TESTS) summary $(BUILD)/test/sim $(BUILD)/test/verilator
+
+# Line and branch coverage of the RTL under Verilator, not in CI yet: every top-level test runs with
+# coverage on (dv/coverage.vlt leaves out the testbench, the macro model and the checkers), the data
+# files are merged and annotated, and dv/coverage_summary.py writes the figures per RTL file.
+COV_DIR := $(BUILD)/coverage
+COVERAGE_BUILD = $(VERILATOR_BUILD) --coverage-line dv/coverage.vlt
+COVERAGE_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/cov-{seed}-$$$$.dat
+
+coverage:
+	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	@$(RUN_TESTS) run --out $(COV_DIR)/run $(TEST_OPTIONS) \
+	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
+	  --build-cmd '$(COVERAGE_BUILD)' --run-cmd '$(COVERAGE_RUN)' --fail-re '$(VERILATOR_FAIL_RE)' || true
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/run/*/cov-*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotate $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
+	verilator_coverage --report summary $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt
+	python3 dv/coverage_summary.py $(COV_DIR)/merged.dat --rtl rtl/elb_tiadc_gos.f,rtl/elb_tiadc_go.f \
+	  --report $(COV_DIR)/report.txt --run $(COV_DIR)/run --vlt dv/coverage.vlt | tee $(COV_DIR)/summary.txt
+	@$(RUN_TESTS) summary $(COV_DIR)/run
 
 # Synthesis of each variant with area, cells, slack per clock and the TMR flop count
 synth: $(VARIANTS:%=synth-%)
@@ -198,4 +217,4 @@ tools-check:
 FORCE:
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gls $(BUILD)/equiv
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/coverage $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gls $(BUILD)/equiv
