@@ -69,8 +69,14 @@ Checks not run
      - ``make gls`` runs ``stream_random_ready`` on the synthesized netlist
        of each variant. The routed netlist is not simulated, and the upset
        tests cannot run on a netlist.
-   * - line and branch coverage, formal proofs
-     - these CI steps start once every unit runs at the top level
+   * - coverage and formal proofs in CI
+     - these CI steps start once every unit runs at the top level.
+       ``make coverage`` already measures 93.0% of lines and 95.2% of
+       branches. The misses are lines inside functions called from
+       continuous assignments, which Verilator does not count, a variant
+       test that is constant in each build, and the hold side of registers
+       that load on every cycle. The test plan's cover points are not
+       collected yet, and no formal proof has been run.
    * - random initial state in the simulator
      - every test also runs in Verilator from a random initial state. The
        simulator runs start from X with four-state checks.

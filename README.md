@@ -51,7 +51,8 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make mutants` and `make test`. `make synth` synthesizes both variants,
 `make pnr` lays them out, `make equiv` proves the netlists equal to the RTL and
-`make gls` runs a test on the synthesized netlist.
+`make gls` runs a test on the synthesized netlist and `make coverage` measures
+line and branch coverage of the RTL.
 `tools/README.rst` names the tool behind each step.
 
 ## Measured results
@@ -74,6 +75,7 @@ The test command is `make ci`, which runs `make lint`, `make elab`,
 | Synthesized netlist proved equal to the RTL | yes | yes | `make equiv` |
 | Routed netlist proved equal to the RTL | not decided | yes | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes `stream_random_ready`, control outputs known from reset on | yes | yes | `make gls` |
+| RTL line and branch coverage, both variants merged | 93.0%, 95.2% | (merged) | `make coverage` |
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
 Verilator from a random initial state (`make test`). Lint and the elaboration check are clean for both variants
