@@ -75,10 +75,11 @@ line and branch coverage of the RTL.
 | Synthesized netlist proved equal to the RTL | yes | yes | `make equiv` |
 | Routed netlist proved equal to the RTL | not decided | yes | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes `stream_random_ready`, control outputs known from reset on | yes | yes | `make gls` |
-| RTL line and branch coverage, both variants merged | 93.0%, 95.2% | (merged) | `make coverage` |
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
-Verilator from a random initial state (`make test`). Lint and the elaboration check are clean for both variants
+Verilator from a random initial state (`make test`). Over the runs of both
+variants, the tests cover 93.0% of the RTL's lines and 95.2% of its branches
+(`make coverage`). Lint and the elaboration check are clean for both variants
 (`make lint`, `make elab`). Of the 30 rows of the mutant table, 28 are killed
 by their tests and two are waived with a reason in the table (`make mutants`).
 
