@@ -13,7 +13,7 @@ control. Coefficients, configuration and all control state are triplicated.
  adc_frame_sync ───────────────────────────► frame aligner ──┘  |                          │
                               ▲                                 |                          └──► status, alarm_irq
                         TMR store ◄──── register bridge ◄═══════╪═══ APB4 slave, alarms ◄──── APB4
-                                          status mailbox ═══════╪══► 
+                                          status mailbox ═══════╪══► alarms, status
 ```
 
 ## Features
@@ -42,17 +42,17 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 | `rtl/` | design, one module per file, file lists `elb_tiadc_gos.f` and `elb_tiadc_go.f`, bound checkers in `rtl/checkers/` |
 | `dv/` | testbench, reference model, tests and test lists, Python models |
 | `doc/` | specification (`interface.rst`), design notes, design review, verification plan, known issues |
-| `syn/` | timing constraints and synthesis settings |
+| `syn/` | timing constraints, synthesis and layout settings |
 | `sw/` | C register header |
 | `tools/` | everything specific to the synthesis, layout, simulation and equivalence tools, with their versions |
 
 ## Use
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make mutants` and `make test`. `make synth` synthesizes both variants,
-`make pnr` lays them out, `make equiv` proves the netlists equal to the RTL and
-`make gls` runs a test on the synthesized netlist and `make coverage` measures
-line and branch coverage of the RTL.
+`make mutants` and `make test`. Outside CI, `make synth` synthesizes both
+variants, `make pnr` lays them out, `make equiv` proves the netlists equal to
+the RTL, `make gls` runs a test on the synthesized netlist, and
+`make coverage` measures line and branch coverage of the RTL.
 `tools/README.rst` names the tool behind each step.
 
 ## Measured results
