@@ -61,10 +61,6 @@ Checks not run
        and setup and hold slack at both corners only. The router warns that
        few SRAM macro pins line up with the routing tracks, and it still
        routes them without violations.
-   * - equivalence of the routed GOS netlist
-     - the proof was stopped undecided after 540 s of its 1,800 s budget,
-       which is not a pass. The synthesized GOS netlist and the routed GO
-       netlist are proved equal to the RTL (``make equiv``).
    * - gate-level simulation beyond one test
      - ``make gls`` runs ``stream_random_ready`` on the synthesized netlist
        of each variant. The routed netlist is not simulated, and the upset

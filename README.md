@@ -73,7 +73,7 @@ the RTL, `make gls` runs a test on the synthesized netlist, and
 | Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
 | Die, cell utilization of the core less macros | 2400 x 2000 µm, 44% | 1550 x 1150 µm, 44% | `make pnr` |
 | Synthesized netlist proved equal to the RTL | yes | yes | `make equiv` |
-| Routed netlist proved equal to the RTL | not decided | yes | `make equiv EQ_NETLIST=routed` |
+| Routed netlist proved equal to the RTL | yes | yes | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes `stream_random_ready`, control outputs known from reset on | yes | yes | `make gls` |
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
@@ -87,5 +87,5 @@ The synthesis slacks use ideal clocks and wire estimates by fan-out. The
 layout figures are from the router's own timing after the whole block, with
 its eight SRAM macros, was placed and routed at full size (`make pnr`, not part
 of CI). The equivalence proofs do not check glitches or the clock crossings.
-The proof of the routed GOS netlist was stopped undecided after 540 s. No
-sign-off DRC or LVS has been run yet.
+The proof of the routed GOS netlist took about 40 minutes. No sign-off DRC or
+LVS has been run yet.
