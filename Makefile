@@ -158,7 +158,7 @@ gls-%:
 # stages kept as hints; EQ_NETLIST=routed takes the routed netlist of make pnr (from the same BUILD)
 # in place of the synthesized one. Only a proof passes.
 EQ_NETLIST ?= synth
-EQ_BUDGET_S ?= 1800
+EQ_BUDGET_S ?= 3600
 EQ_DIR = $(BUILD)/equiv/$*-$(EQ_NETLIST)
 EQ_NETLIST_synth = $(BUILD)/synth/$*/elb_tiadc_$*.v
 EQ_NETLIST_routed = $(BUILD)/pnr/$*/results/ihp-sg13g2/elb_tiadc_$*/base/6_final.v

@@ -87,5 +87,5 @@ The synthesis slacks use ideal clocks and wire estimates by fan-out. The
 layout figures are from the router's own timing after the whole block, with
 its eight SRAM macros, was placed and routed at full size (`make pnr`, not part
 of CI). The equivalence proofs do not check glitches or the clock crossings.
-The proof of the routed GOS netlist took about 40 minutes. No sign-off DRC or
+The proof of the routed GOS netlist took 41 minutes. No sign-off DRC or
 LVS has been run yet.
