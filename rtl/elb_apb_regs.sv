@@ -214,8 +214,7 @@ module elb_apb_regs
 
   // Converter-domain flags
   elb_ptr_sync #(
-      .WIDTH ($bits(conv_flags_t)),
-      .RETIME(1'b0)
+      .WIDTH($bits(conv_flags_t))
   ) u_conv_sync (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -26,8 +26,7 @@ module elb_fifo_link (
 
   // Peer flags, one synchronizer per reset copy
   elb_ptr_sync #(
-      .WIDTH ($bits(link_flags_t)),
-      .RETIME(1'b0)
+      .WIDTH($bits(link_flags_t))
   ) u_peer_sync (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -126,8 +126,7 @@ module elb_fifo_rd
   // the release inputs register below, which keeps the cycle that lets the link flags
   // announce a peer reset before a counter garbled by it can matter.
   elb_ptr_sync #(
-      .WIDTH (FIFO_PTR_W),
-      .RETIME(1'b0)
+      .WIDTH(FIFO_PTR_W)
   ) u_wr_ptr_sync (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -136,8 +135,7 @@ module elb_fifo_rd
   );
 
   elb_ptr_sync #(
-      .WIDTH (FIFO_PTR_W),
-      .RETIME(1'b0)
+      .WIDTH(FIFO_PTR_W)
   ) u_end_count_sync (
       .clk     (clk),
       .rst_n   (rst_n),

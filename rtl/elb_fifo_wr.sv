@@ -100,8 +100,7 @@ module elb_fifo_wr
   // count register below, which keeps the cycle that lets the link flags announce a peer
   // reset before a pointer garbled by it can matter.
   elb_ptr_sync #(
-      .WIDTH (FIFO_PTR_W),
-      .RETIME(1'b0)
+      .WIDTH(FIFO_PTR_W)
   ) u_rd_ptr_sync (
       .clk     (clk),
       .rst_n   (rst_n),

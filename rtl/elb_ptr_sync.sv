@@ -2,12 +2,9 @@
 //
 // Each reset copy of the destination has its own synchronizer, and the three results are
 // voted bit by bit. A pointer that changes by one bit at a time arrives as its old or its
-// new value. With RETIME set, the vote goes through one more triplicated register: a reset
-// on the source side can change many bits at once, and the extra cycle makes sure the
-// link flags announce that reset before the garbled value reaches the consumer.
+// new value.
 module elb_ptr_sync #(
-    parameter int unsigned WIDTH  = 1,
-    parameter bit          RETIME = 1'b0
+    parameter int unsigned WIDTH = 1
 ) (
     input  logic             clk,
     input  logic [      2:0] rst_n,
@@ -18,7 +15,6 @@ module elb_ptr_sync #(
   localparam int unsigned COPIES = 3;
 
   logic [COPIES-1:0][WIDTH-1:0] copy_sync;
-  logic [ WIDTH-1:0]            voted;
 
   // One synchronizer per reset copy
   for (genvar copy = 0; copy < COPIES; copy++) begin : gen_copy
@@ -34,23 +30,8 @@ module elb_ptr_sync #(
   end
 
   // Majority vote
-  assign voted = (copy_sync[0] & copy_sync[1])
-               | (copy_sync[0] & copy_sync[2])
-               | (copy_sync[1] & copy_sync[2]);
-
-  if (RETIME) begin : gen_retime
-    elb_tmr_reg #(
-        .WIDTH      (WIDTH),
-        .RESET_VALUE('0)
-    ) u_retime (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .enable(1'b1),
-        .d     (voted),
-        .q     (sync_out)
-    );
-  end else begin : gen_direct
-    assign sync_out = voted;
-  end
+  assign sync_out = (copy_sync[0] & copy_sync[1])
+                  | (copy_sync[0] & copy_sync[2])
+                  | (copy_sync[1] & copy_sync[2]);
 
 endmodule

@@ -154,8 +154,7 @@ module elb_reg_bridge
 
   // System flags
   elb_ptr_sync #(
-      .WIDTH ($bits(sys_flags_t)),
-      .RETIME(1'b0)
+      .WIDTH($bits(sys_flags_t))
   ) u_sys_sync (
       .clk     (clk),
       .rst_n   (rst_n),
