@@ -370,7 +370,7 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00020000
      - register map version
    * - 0x010
      - ``ALARM``
@@ -380,8 +380,8 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x014
      - ``ALARM_MASK``
      - RW
-     - 0x0000000F
-     - bit set enables that alarm onto ``alarm_irq``, bits 31:4 read 0
+     - 0x000007FF
+     - bit set enables that alarm onto ``alarm_irq``, bits 31:11 read 0
    * - 0x018
      - ``STATUS``
      - RO
@@ -392,7 +392,9 @@ at one ``adc_clk`` edge in the same interval.
      - RO
      - 0
      - last converter status copy: bits 1:0 frame state, bits 5:2 over-range
-       capture per sub-converter
+       capture per sub-converter, bits 8:6 lock of the offset, gain and skew
+       loops, bit 9 monitor gate, bits 12:10 the dead-input, over-range rate
+       and fs/4 conditions, bit 13 any stuck bit, bit 14 any missing code
 
 .. list-table:: Converter registers
    :header-rows: 1
@@ -438,6 +440,56 @@ at one ``adc_clk`` edge in the same interval.
      - 0x00010010
      - bits 5:0 block length L, bits 31:16 blocks per frame M, bits 15:6
        read 0 and are ignored
+   * - 0x164
+     - ``LOOP_CTRL``
+     - RW
+     - 0
+     - bits 2:0 enable of the offset, gain and skew loops, bits 10:8 hold of
+       the same loops, other bits read 0 and are ignored. In GO bits 2 and 10
+       read 0 and are ignored
+   * - 0x168
+     - ``LOOP_ACQ``
+     - RW
+     - 0x000C0C0C
+     - acquisition step exponent of the offset (bits 4:0), gain (bits 12:8)
+       and skew (bits 20:16) loops, each 12 to 20
+   * - 0x16C
+     - ``LOOP_TRACK``
+     - RW
+     - 0x00121010
+     - tracking step exponent, same layout, each 12 to 20
+   * - 0x170
+     - ``LOCK_CFG``
+     - RW
+     - 0x100C0420
+     - bits 7:0 balance block N_lock (2 to 255), bits 15:8 balance bound B,
+       bits 23:16 drop bound (B to 255), bits 31:24 alternation count
+       (2 to 255)
+   * - 0x174
+     - ``RUNAWAY_CFG``
+     - RW
+     - 8
+     - bits 7:0 consecutive clamped steps that make a runaway (1 to 255),
+       bits 31:8 read 0 and are ignored
+   * - 0x178
+     - ``MON_CFG``
+     - RW
+     - 0x00080C06
+     - bits 3:0 log2 of the short window (4 to 8), bits 11:8 log2 of the
+       long window (8 to 16), bits 23:16 clean windows of hold-off (1 to 255)
+   * - 0x17C
+     - ``MON_LEVEL``
+     - RW
+     - 0x00800010
+     - bits 10:0 dead-input level in LSB, bits 23:16 fs/4 ratio threshold
+       in units of 1/256 (1 to 255)
+   * - 0x180
+     - ``MON_OVR``
+     - RW
+     - 0xFFFF0003
+     - bits 7:0 over-range beats per short window that raise the gate
+       (1 to 255), bits 31:16 limit of the leaky over-range counter (1 to
+       65535)
    * - 0x200
      - ``OVR_CAPTURE``
      - W1C
@@ -456,13 +508,62 @@ at one ``adc_clk`` edge in the same interval.
      - RO
      - 0
      - blocks dropped for lack of room, saturating at 65535
+   * - 0x20C
+     - ``SCRUB_COUNT``
+     - RW
+     - 0
+     - bits 15:0 two-to-one corrections, bits 31:16 three-way recoveries,
+       each saturating at 65535. A write with bit 0 set (byte strobe 0)
+       clears the corrections, and one with bit 16 set (byte strobe 2) the
+       recoveries. Other written values change nothing
+   * - 0x210
+     - ``LOOP_SUMMARY``
+     - RO
+     - 0x00000008
+     - bits 2:0 lock of the offset, gain and skew loops, bit 3 monitor gate
+   * - 0x214
+     - ``MON_STATUS``
+     - RO
+     - 0x00000008
+     - conditions of the last short window: bit 0 dead input, bit 1
+       over-range rate, bit 2 fs/4 tone. Bit 3 gate. Bits 7:4 stuck bit and
+       bits 11:8 missing code per sub-converter, from the last long window.
+       Bits 31:16 leaky over-range counter
+   * - 0x218
+     - ``MON_STUCK01``
+     - RO
+     - 0
+     - stuck bits of sub-converter 0 (bits 11:0) and 1 (bits 27:16) from the
+       last long window
+   * - 0x21C
+     - ``MON_STUCK23``
+     - RO
+     - 0
+     - the same for sub-converters 2 and 3
+   * - 0x220
+     - ``MON_MISSING``
+     - RO
+     - 0
+     - missing codes of sub-converter k in bits 8k+7:8k, bit j for the code
+       whose three LSBs are j
+   * - 0x240 + 4c
+     - ``LOOP_STATE[c]``, c = 0..11
+     - RO
+     - 0x00000C00
+     - loop state of coefficient c (offsets 0 to 3, gains 4 to 7, skews 8 to
+       11; in GO c = 8..11 are not mapped): bit 0 locked, bits 12:8 step
+       exponent in use, bits 23:16 alternation run, bits 31:24 clamp run
 
 A write to a converter register with partial byte strobes is merged with the
 current value (in the 32-bit form a read returns) at the converter-side write
 cycle, and the merged value is then checked. Coefficient and snapshot values
 are checked against the clamps in `Number formats`_: gain as an unsigned
 32-bit number, offset and skew as signed 32-bit numbers. ``FRAME_CFG`` needs
-1 ≤ L ≤ 32 and M ≥ 1.
+1 ≤ L ≤ 32 and M ≥ 1. The loop and monitor words need every field inside
+the range given in its row. Bits that a row says are ignored are stored as 0
+and read 0, whatever was written. ``LOCK_CFG`` also needs B ≤ drop bound,
+and a B of 0 is legal. The reset value of ``LOOP_STATE[c]`` shows exponent 12
+because ``LOOP_ACQ`` resets to 12.
 
 The access returns ``pslverr`` with no change anywhere in these cases:
 
@@ -479,10 +580,12 @@ The access returns ``pslverr`` with no change anywhere in these cases:
 Note that a ``FRAME_CFG`` write restarts frame alignment as described under
 `Framing`_, even when it writes the value already there.
 
-Two writers can meet on one store word. An APB write and any internal update
-of the same word on the same edge: the APB write lands and the internal update
-of that word is dropped. In this release the register bridge is the only
-writer of the store.
+Four writers share the store's single write port, in this priority order:
+three-way recovery by the scrubber, APB writes through the register bridge,
+estimator steps, and scrub rewrites. A write that loses to another write of
+the same word on the same edge is dropped. An estimator write that loses to a
+write of another word is made on a later edge, as described under
+`Estimator`_. A scrub rewrite that loses is dropped.
 
 Alarms
 ------
@@ -505,8 +608,29 @@ Alarms
    * - 3
      - over-range
      - a beat had any over-range bit set
+   * - 4
+     - dead input
+     - a short window met the dead-input condition
+   * - 5
+     - over-range rate
+     - a short window met the over-range rate condition
+   * - 6
+     - fs/4 tone
+     - a short window met the fs/4 condition
+   * - 7
+     - stuck bit
+     - a long window ended with any stuck bit
+   * - 8
+     - missing code
+     - a long window ended with any missing code
+   * - 9
+     - runaway
+     - a coefficient was restored from its snapshot after a runaway
+   * - 10
+     - TMR
+     - the scrubber found a word whose three copies all differ
 
-Converter-side events (overflow, frame, over-range) reach the system domain
+Converter-side events (every alarm but underflow) reach the system domain
 through a status copy that is repeated continuously. Several events of one
 kind between two copies raise the alarm once, and never zero times. A set and a
 write-one-to-clear of the same alarm bit in one cycle leave it set.
@@ -533,14 +657,23 @@ Status word
      - converter domain ready: out of reset and linked to the system side
    * - 11
      - stream active: the read side is inside a released block
-   * - 15:12
-     - 0, reserved for loop lock states and the loop gate
+   * - 14:12
+     - lock of the offset, gain and skew loops
+   * - 15
+     - monitor gate
    * - 19:16
      - over-range capture per sub-converter
-   * - 31:20
+   * - 22:20
+     - dead-input, over-range rate and fs/4 conditions of the last short
+       window
+   * - 23
+     - any stuck bit in the last long window
+   * - 24
+     - any missing code in the last long window
+   * - 31:25
      - 0
 
-The frame lock and over-range fields come from the latest status copy, so
+The frame lock, loop, monitor and over-range fields come from the latest status copy, so
 they lag the converter domain by a few cycles of each clock. While the
 converter domain is in reset they keep the last copy received.
 
@@ -593,14 +726,19 @@ Protected state
 ---------------
 
 Every coefficient, snapshot, configuration word, counter, pointer, tag, flag
-and state machine is held in three copies with a bitwise majority voter, and
-each copy reloads from the vote on every clock. A single upset in one copy
-therefore changes no output and is repaired on the next edge. Each copy has
-its own reset synchronizer, so an upset in one synchronizer clears only one
-copy. Only the sample datapath and the FIFO data are single copies, and an
-upset there corrupts at most the samples that pass through the upset flop.
+and state machine is held in three copies with a bitwise majority voter. The
+store words keep their own copies between writes and are repaired by the
+scrubber (see `Scrubber`_). Every other protected register reloads each copy
+from the vote on every clock, so a single upset in one copy is repaired on the
+next edge. Either way a single upset in one copy changes no output. Each copy
+has its own reset synchronizer, so an upset in one synchronizer clears only
+one copy. Only the sample datapath, the monitor's sums, counts and
+histograms, and the FIFO data are single copies, and an upset there corrupts
+at most the samples that pass through the upset flop or one window's
+statistics.
 
-Every protected register is an ``elb_tmr_reg`` whose copies are the instances
+Every protected register is an ``elb_tmr_reg``, and every store word an
+``elb_tmr_word``, whose copies are the instances
 ``u_copy_a``, ``u_copy_b`` and ``u_copy_c``, each holding its value in
 ``value_q``. An upset can be injected in simulation by forcing one bit of one
 copy's ``value_q`` for one clock and releasing it. The table lists one register
@@ -611,10 +749,11 @@ of each kind, below the variant top's instance ``u_tiadc``.
 
    * - Kind
      - Instance below ``u_tiadc``
-   * - coefficient word (gain of sub-converter 1)
-     - ``u_store.gen_word[1].gen_gain.u_word``
-   * - configuration word (``FRAME_CFG``)
-     - ``u_store.gen_word[24].gen_config.u_word``
+   * - store word i (coefficient, snapshot or configuration)
+     - ``u_store.gen_word[i].u_word``
+   * - estimator, monitor and scrubber state
+     - every ``elb_tmr_reg`` below ``u_lms``, ``u_health_mon`` and
+       ``u_scrubber``
    * - aligner state and counters
      - ``u_frame_align.u_state_reg``, ``u_frame_align.u_beat_pos_reg``,
        ``u_frame_align.u_block_pos_reg``
@@ -647,23 +786,239 @@ single-copy registers take the reset of copy 0: the ``status`` output register
 and the bridge's read data registers. An upset in that synchronizer can clear
 ``status`` for one ``sys_clk`` cycle, and it recovers on the next.
 
-Rules for the loop units
-------------------------
+Estimator
+---------
 
-The LMS estimator, the health monitor and the scrubber are not in this
-release. Their rules below are fixed now because they bind the registers and
-the store that are already built.
+The estimator learns the coefficients from the corrected output. Each loop
+forms one decision per beat, sums the decisions over a window of 256 counted
+beats, and at the end of the window moves each of its coefficients by one
+step in the direction of the sum's sign. Sub-converter 0 is the reference for
+gain and skew, so g_0 and s_0 are not driven by decisions but are moved
+against the common mode of their set. All four offsets adapt. GO has the
+offset and gain loops only.
+
+Decisions
+~~~~~~~~~
+
+The estimator sees every corrected output beat y (12.4, after saturation)
+whether or not the FIFO admits it. Within a beat, group j (j = 0..3) is lanes
+4j to 4j+3, and y_k of a group is its sample of sub-converter k. sign(0) is
+0, and |y| is exact (|-32768| = 32768).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Decision of a beat for sub-converter k
+     - Positive window sum
+   * - offset, k = 0..3
+     - Σ_j sign(y_k)
+     - raises o_k, because y = g·x - o
+   * - gain, k = 1..3
+     - Σ_j sign(|y_0| - |y_k|)
+     - raises g_k
+   * - skew, k = 1..3 (GOS)
+     - Σ_j sign(|y_k - y_(k-1)| - |y_(k+1) - y_k|), where y_(k+1) of
+       sub-converter 3 is y_0 of the next group, and for group 3 that is
+       lane 0 of the next beat
+     - lowers s_k, because a larger left gap means that sub-converter k
+       samples late and y = v + s·d
+
+A beat's decision for one sub-converter lies in -4..4 and a window sum in
+-1024..1024.
+
+Counted beats and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each loop type has its own window count and sums. With DP = 10 (GOS) or 5
+(GO), the beat sampled on edge c is at the datapath output in the cycle after
+edge c + DP - 1, and its decisions enter the sums on edge E(c) = c + DP + 2.
+In the cycle in which the beat is at the datapath output, the estimator
+samples the monitor gate (see `Health monitor`_) and the voted ``LOOP_CTRL``.
+For one loop type the beat then is:
+
+* cleared, when the type's enable bit is 0: the window count and sums go to
+  zero and the type's coefficient states go to their reset state (below);
+* skipped, when the beat is settling (below), or the hold bit is 1, or any
+  over-range bit of the beat is set, or the monitor gate is up: nothing
+  changes;
+* counted otherwise: its decisions are added to the sums and the count rises
+  by one.
+
+The window closes on the edge that counts its 256th beat, and the count and
+sums restart at zero with the next counted beat. Since every loop type sees
+the same gate and over-range flags, loop types that are enabled and not held
+together close together.
+
+Step sequence
+~~~~~~~~~~~~~
+
+When one or more windows close on edge C, the estimator runs a step sequence
+of one slot per coefficient of the loop types that closed, in the order
+offsets 0..3, gains 0..3, skews 0..3. A slot takes one cycle, two when it
+also writes a snapshot, and more when it waits for the write port. Slot
+writes land on the edges after C, the first on edge C + 1 at the earliest.
+Let W be the edge on which the last slot of the sequence ends, whether or not
+that slot wrote. Every beat whose decisions would enter on an edge in
+(C, W + DP + 2] is settling, so the next window counts only beats that were
+corrected with every coefficient of the sequence in place.
+
+A slot of coefficient c does, in one cycle, a read of the voted coefficient,
+a step, a clamp and a write of all three copies through the store's write
+port:
+
+* direction: for a decision-driven coefficient, the sign of its window sum
+  mapped as in the table above. For g_0 it is the opposite sign of
+  Σ_k (g_k - 1048576) over k = 0..3, and for s_0 the opposite sign of
+  Σ_k s_k, both from the voted words in the slot's cycle. A zero gives no
+  step: the slot writes nothing and changes no state, and still takes its
+  cycle.
+* step: 2^(20-n) in the coefficient's raw unit, where n is the exponent in
+  use (below). This is 2^-n of relative gain, 2^-n of full scale (2^11 LSB)
+  of offset, and 2^-n Ts of skew.
+* clamp: the stepped value is limited to the coefficient's range in
+  `Number formats`_. A step whose result equals either bound of the range is
+  a clamped step.
+* runaway: when this step makes the clamp run (consecutive clamped steps)
+  reach ``RUNAWAY_CFG``, the slot writes the voted snapshot of c, limited to
+  the coefficient's range, instead of the stepped value, raises the runaway
+  alarm and returns the state of c to its reset state.
+* arbitration: if a higher-priority writer wins the port in the slot's cycle
+  and writes the same word, the step is dropped and the slot ends with no
+  state change. If it writes another word, the slot waits and tries again on
+  the next cycle, with a fresh read.
+
+A snapshot that is due (below) is written in the next cycle of the same slot.
+It copies the coefficient's voted value in that cycle into the coefficient's
+snapshot word, and it follows the same arbitration rule.
+
+Loop state
+~~~~~~~~~~
+
+Each coefficient has a state machine, ACQUIRE or LOCKED, with an alternation
+run, a clamp run, a balance block (a step count and a net movement) and a
+gear. Its reset state is ACQUIRE with every counter and the gear at zero.
+The exponent in use is n = max(a, min(a + gear, t)), where a and t are the
+loop type's fields of ``LOOP_ACQ`` and ``LOOP_TRACK``. Each step (up or down,
+after arbitration, not a runaway) updates the state in this order:
+
+1. The alternation run becomes 1 when it was 0 or when the direction equals
+   the previous step's, and otherwise rises by one. The clamp run rises by one
+   on a clamped step and goes to 0 otherwise. Both saturate at 255.
+2. The block's step count rises by one and its net movement by +1 or -1.
+   When the step count reaches N_lock, the block ends: it passes when
+   |net| ≤ B and is excessive when |net| > drop bound, and then both restart
+   at zero.
+3. In ACQUIRE, the coefficient locks when the alternation run reaches the
+   alternation count or when a block ends and passes. On lock the gear and
+   the block restart at zero, and a snapshot is due.
+4. In LOCKED, a block that passes raises the gear by one while a + gear < t,
+   and a snapshot is due. An excessive block returns the state to ACQUIRE
+   with the gear and the alternation run at zero.
+
+A snapshot is never taken of a clamped step's result, so a snapshot is
+never due on a step that ends at a bound. Snapshot words change only by
+these snapshots, APB writes and three-way recovery.
+
+A loop type is locked when it is enabled and all four of its coefficients
+are LOCKED. ``LOOP_STATE[c]`` shows the state of each coefficient and
+``LOOP_SUMMARY`` and the status word the lock of each type. Disabling a loop
+type returns its coefficients' states to reset but keeps the coefficients.
+Holding it keeps its window, sums and states as they are.
+
+Health monitor
+--------------
+
+The monitor watches the raw samples at the sample port, one beat per cycle,
+in short windows of 2^w beats (``MON_CFG``, 64 by default) and long windows
+of 2^l beats (4,096 by default). It never stalls the datapath. After a
+converter reset the first short and long windows start with the beat sampled
+on the third rising edge of ``adc_clk`` after ``adc_rst_n`` rises, and then
+follow one another without gaps. Each window latches its length when it
+starts. The thresholds are read when the window is evaluated.
+
+Short window
+~~~~~~~~~~~~
+
+Over a short window the monitor sums, per sub-converter k, the level
+A_k = Σ|x| of its samples (|-2048| = 2048). It also forms I = Σ(x_0 - x_2)
+and Q = Σ(x_1 - x_3) over every group of every beat, with x_k the group's
+sample of sub-converter k, and A = A_0 + A_1 + A_2 + A_3. It counts R, the
+beats with any over-range bit set. A leaky counter, which is not reset by
+windows, gains 15 for each beat with any over-range bit and loses 1 for each
+other beat, within 0 and the limit in ``MON_OVR``.
+
+For the beat sampled on edge b that ends a short window, the window is
+evaluated on edge b + 3, with the leaky counter after beat b:
+
+* dead input: A_k < D · 2^(w+2) for any k, with D the level in ``MON_LEVEL``;
+* over-range rate: R ≥ the count in ``MON_OVR``, or the over-range rate
+  condition of the previous window held and the leaky counter is not zero;
+* fs/4 tone: 256 · (|I| + |Q|) > r · A, with r the ratio in ``MON_LEVEL``.
+
+A lone tone at exactly fs/4 gives a ratio (|I| + |Q|) / A of 1, while a
+wideband multitone gives a small one. A window that meets any condition is
+bad. On a bad window the gate rises (or stays up) and the clean count goes to
+zero. On a clean window with the gate up the clean count rises by one, and
+when it reaches the hold-off in ``MON_CFG`` the gate falls and the count goes
+to zero. The gate is up after reset, so it first falls after the hold-off of
+clean windows. The gate and the conditions change only on evaluation edges.
+Each condition that holds raises its alarm event on its evaluation edge, and
+the condition flags in ``MON_STATUS`` and the status word show the last
+evaluated window.
+
+Long window
+~~~~~~~~~~~
+
+Over a long window the monitor records, per sub-converter and bit, whether
+that bit was seen both 0 and 1, and counts, per sub-converter, how often each
+value of the three LSBs occurred. The long window is evaluated on edge b + 3
+after its last beat b. A bit not seen both ways is stuck, and a value of the
+three LSBs seen fewer than 2^(l-3) times (a quarter of its share of the
+window's 2^(l+2) samples) is missing. The stuck and missing flags are held
+until the next evaluation, and the stuck-bit and missing-code alarm events are
+raised on an evaluation that finds any. These flags never gate the loops.
+
+Scrubber
+--------
+
+Every store word (coefficients, snapshots and configuration) has three
+copies that change only on a granted write, which lands in all three on one
+edge. Consumers see the bitwise majority vote. The scrubber visits the words
+one per cycle in index order, 0 to 32 and again, and covers every word within
+256 ``adc_clk`` cycles. For the word it visits it reads the three copies and,
+two cycles later at the latest, acts:
+
+* all three copies agree: nothing;
+* two agree and the third differs: the voted value is written back into all
+  three copies as a scrub rewrite, and the correction count in
+  ``SCRUB_COUNT`` rises by one when the rewrite lands;
+* all three differ (for some bit positions each copy is outvoted, so the
+  vote equals none of the copies): a three-way recovery writes a coefficient
+  from its snapshot's vote, limited to the coefficient's range, and a
+  snapshot or configuration word to its reset value. The recovery count rises
+  by one and the TMR alarm is raised.
+
+A scrub rewrite is cancelled, and the word is visited again on the next pass,
+when it loses the write port or when the word was written by anyone else
+after the scrubber read its copies. So a scrub never writes back a stale
+value. In GO the skew and skew snapshot words do not exist and their visits
+do nothing.
+
+Rules shared by the loop units
+------------------------------
 
 * A coefficient restored from its snapshot (after a runaway or a three-way
-  disagreement) is clamped to its coefficient's range on the way. APB writes
-  to snapshot registers are already range-checked like the coefficients, so
-  the clamp only matters for a snapshot corrupted inside the store.
-* The over-range gate does not rely on fixed windows alone. A leaky counter
-  gains 15 for every beat with an over-range bit and loses 1 for every clean
-  beat, saturating at 2^16 - 1. Once the over-range gate has risen, it stays
-  up until this counter is empty and the clean-window hold-off has passed. A
-  burst pattern above 1 in 16 (for example 100 over-range beats in every
-  1,500) then keeps the loops gated for the whole pattern.
-* An internal update and an APB write of the same word on the same edge: the
-  APB write lands and the update is dropped. Three-way recovery has priority
-  over both.
+  disagreement) is limited to its coefficient's range on the way. APB writes
+  to snapshot registers are range-checked like the coefficients, so the limit
+  only matters for a snapshot corrupted inside the store.
+* A converter reset returns the estimator, the monitor and the scrubber to
+  their reset state, along with the store.
+* The writes of the store can be watched in simulation at
+  ``u_tiadc.u_store.write_valid``, ``write_index`` and ``write_data`` (the
+  granted write of each ``adc_clk`` edge, in the 32-bit form a read returns)
+  and ``write_source`` (0 recovery, 1 bridge, 2 estimator, 3 scrub). Word i
+  is the ``elb_tmr_word`` instance ``u_tiadc.u_store.gen_word[i].u_word``,
+  whose copies ``u_copy_a``, ``u_copy_b`` and ``u_copy_c`` hold ``value_q``
+  at the word's stored width (the bits a read can show, from bit 0 up, with
+  a signed word's sign bit at the top).

@@ -107,7 +107,7 @@ module elb_apb_regs
       ack: 1'b0,
       primed: 1'b0,
       toggle: '0,
-      status: '{over_range: '0, frame_state: FRAME_SEARCH}
+      status: conv_status_t'('0)
   };
 
   function automatic logic skew_word(input logic [STORE_ADDR_W-1:0] index);

@@ -130,7 +130,15 @@ package elb_pkg;
   localparam int unsigned WORD_SNAP_OFFSET = 16;
   localparam int unsigned WORD_SNAP_SKEW = 20;
   localparam int unsigned WORD_FRAME_CFG = 24;
-  localparam int unsigned STORE_WORDS = 25;
+  localparam int unsigned WORD_LOOP_CTRL = 25;
+  localparam int unsigned WORD_LOOP_ACQ = 26;
+  localparam int unsigned WORD_LOOP_TRACK = 27;
+  localparam int unsigned WORD_LOCK_CFG = 28;
+  localparam int unsigned WORD_RUNAWAY_CFG = 29;
+  localparam int unsigned WORD_MON_CFG = 30;
+  localparam int unsigned WORD_MON_LEVEL = 31;
+  localparam int unsigned WORD_MON_OVR = 32;
+  localparam int unsigned STORE_WORDS = 33;
 
   typedef enum logic [1:0] {
     KIND_GAIN   = 2'd0,
@@ -138,6 +146,253 @@ package elb_pkg;
     KIND_SKEW   = 2'd2,
     KIND_CONFIG = 2'd3
   } word_kind_e;
+
+  function automatic word_kind_e word_kind(input logic [STORE_ADDR_W-1:0] index);
+    if (index < STORE_ADDR_W'(WORD_OFFSET)) return KIND_GAIN;
+    else if (index < STORE_ADDR_W'(WORD_SKEW)) return KIND_OFFSET;
+    else if (index < STORE_ADDR_W'(WORD_SNAP_GAIN)) return KIND_SKEW;
+    else if (index < STORE_ADDR_W'(WORD_SNAP_OFFSET)) return KIND_GAIN;
+    else if (index < STORE_ADDR_W'(WORD_SNAP_SKEW)) return KIND_OFFSET;
+    else if (index < STORE_ADDR_W'(WORD_FRAME_CFG)) return KIND_SKEW;
+    else return KIND_CONFIG;
+  endfunction
+
+  // Skew words and their snapshots, absent in GO
+  function automatic logic skew_word(input logic [STORE_ADDR_W-1:0] index);
+    return word_kind(index) == KIND_SKEW;
+  endfunction
+
+  // Coefficient words (not snapshots, not configuration)
+  function automatic logic coef_word(input logic [STORE_ADDR_W-1:0] index);
+    return index < STORE_ADDR_W'(WORD_SNAP_GAIN);
+  endfunction
+
+  // Loops: three types, four coefficients each, in step order
+  localparam int unsigned LOOP_TYPES = 3;
+  localparam int unsigned LOOP_OFFSET = 0;
+  localparam int unsigned LOOP_GAIN = 1;
+  localparam int unsigned LOOP_SKEW = 2;
+  localparam int unsigned COEFS = LOOP_TYPES * SUBADCS;
+  localparam int unsigned COEF_OFFSET0 = 0;
+  localparam int unsigned COEF_GAIN0 = 4;
+  localparam int unsigned COEF_SKEW0 = 8;
+
+  // Store word of coefficient slot c (offsets, gains, skews) and of its snapshot
+  function automatic logic [STORE_ADDR_W-1:0] coef_index(input int unsigned coef);
+    int unsigned loop_type;
+    loop_type = coef / SUBADCS;
+    case (loop_type)
+      LOOP_OFFSET: return STORE_ADDR_W'(WORD_OFFSET + coef % SUBADCS);
+      LOOP_GAIN: return STORE_ADDR_W'(WORD_GAIN + coef % SUBADCS);
+      default: return STORE_ADDR_W'(WORD_SKEW + coef % SUBADCS);
+    endcase
+  endfunction
+
+  function automatic logic [STORE_ADDR_W-1:0] snap_index(input int unsigned coef);
+    return coef_index(coef) + STORE_ADDR_W'(WORD_SNAP_GAIN);
+  endfunction
+
+  // Vote window, window sums and per-beat decisions
+  localparam int unsigned VOTE_WINDOW = 256;
+  localparam int unsigned WINDOW_COUNT_W = 9;
+  localparam int unsigned DECISION_W = 4;
+  localparam int unsigned VOTE_SUM_W = 12;
+  localparam int unsigned DECISIONS = 10;
+  localparam int unsigned DECISION_OFFSET0 = 0;
+  localparam int unsigned DECISION_GAIN1 = 4;
+  localparam int unsigned DECISION_SKEW1 = 7;
+
+  typedef logic signed [DECISION_W-1:0] decision_t;
+  typedef logic signed [VOTE_SUM_W-1:0] vote_sum_t;
+
+  // Sign of a closed window's sum
+  typedef enum logic [1:0] {
+    SUM_ZERO     = 2'd0,
+    SUM_POSITIVE = 2'd1,
+    SUM_NEGATIVE = 2'd3
+  } sum_sign_e;
+
+  // Beats between the window close and the first beat counted again, past the last write
+  localparam int unsigned VOTE_ENTRY_GOS = DP_STAGES_GOS + 2;
+  localparam int unsigned VOTE_ENTRY_GO = DP_STAGES_GO + 2;
+
+  // Step exponents and lock parameters
+  localparam int unsigned EXPONENT_W = 5;
+  localparam int unsigned EXPONENT_MIN = 12;
+  localparam int unsigned EXPONENT_MAX = 20;
+  localparam int unsigned STEP_UNIT_SHIFT = 20;
+  localparam int unsigned GEAR_W = 4;
+  localparam int unsigned LOCK_COUNT_W = 8;
+  localparam int unsigned NET_W = 9;
+
+  typedef enum logic {
+    COEF_ACQUIRE = 1'b0,
+    COEF_LOCKED  = 1'b1
+  } coef_state_e;
+
+  // Loop state of one coefficient
+  typedef struct packed {
+    coef_state_e              state;
+    logic [GEAR_W-1:0]        gear;
+    logic                     last_up;
+    logic [LOCK_COUNT_W-1:0]  alt_run;
+    logic [LOCK_COUNT_W-1:0]  block_steps;
+    logic signed [NET_W-1:0]  net;
+    logic [LOCK_COUNT_W-1:0]  clamp_run;
+  } coef_fsm_t;
+
+  localparam coef_fsm_t COEF_FSM_RESET = '{
+      state: COEF_ACQUIRE,
+      gear: '0,
+      last_up: 1'b0,
+      alt_run: '0,
+      block_steps: '0,
+      net: '0,
+      clamp_run: '0
+  };
+
+  // Readable loop state of one coefficient (LOOP_STATE register)
+  typedef struct packed {
+    logic [LOCK_COUNT_W-1:0] clamp_run;
+    logic [LOCK_COUNT_W-1:0] alt_run;
+    logic [2:0]              reserved_13;
+    logic [EXPONENT_W-1:0]   exponent;
+    logic [6:0]              reserved_1;
+    logic                    locked;
+  } coef_status_t;
+
+  // FRAME_CFG fields
+  localparam int unsigned FRAME_CFG_LEN_LSB = 0;
+  localparam int unsigned FRAME_CFG_BLOCKS_LSB = 16;
+  localparam logic [31:0] FRAME_CFG_RESET = 32'h0001_0010;
+
+  // LOOP_CTRL fields
+  localparam int unsigned LOOP_CTRL_ENABLE_LSB = 0;
+  localparam int unsigned LOOP_CTRL_HOLD_LSB = 8;
+  localparam logic [31:0] LOOP_CTRL_RESET = 32'h0000_0000;
+
+  // LOOP_ACQ and LOOP_TRACK: one exponent per loop type, at bits 8t+4:8t
+  localparam logic [31:0] LOOP_ACQ_RESET = 32'h000C_0C0C;
+  localparam logic [31:0] LOOP_TRACK_RESET = 32'h0012_1010;
+
+  // LOCK_CFG fields
+  localparam int unsigned LOCK_CFG_STEPS_LSB = 0;
+  localparam int unsigned LOCK_CFG_BALANCE_LSB = 8;
+  localparam int unsigned LOCK_CFG_DROP_LSB = 16;
+  localparam int unsigned LOCK_CFG_ALT_LSB = 24;
+  localparam logic [31:0] LOCK_CFG_RESET = 32'h100C_0420;
+
+  // RUNAWAY_CFG: consecutive clamped steps that make a runaway
+  localparam logic [31:0] RUNAWAY_CFG_RESET = 32'h0000_0008;
+
+  // Health monitor configuration
+  localparam int unsigned MON_CFG_SHORT_LSB = 0;
+  localparam int unsigned MON_CFG_LONG_LSB = 8;
+  localparam int unsigned MON_CFG_HOLDOFF_LSB = 16;
+  localparam int unsigned MON_SHORT_LOG_MIN = 4;
+  localparam int unsigned MON_SHORT_LOG_MAX = 8;
+  localparam int unsigned MON_LONG_LOG_MIN = 8;
+  localparam int unsigned MON_LONG_LOG_MAX = 16;
+  localparam logic [31:0] MON_CFG_RESET = 32'h0008_0C06;
+  localparam int unsigned MON_LEVEL_DEAD_LSB = 0;
+  localparam int unsigned MON_LEVEL_DEAD_W = 11;
+  localparam int unsigned MON_LEVEL_FS4_LSB = 16;
+  localparam logic [31:0] MON_LEVEL_RESET = 32'h0080_0010;
+  localparam int unsigned MON_OVR_COUNT_LSB = 0;
+  localparam int unsigned MON_OVR_LIMIT_LSB = 16;
+  localparam int unsigned LEAKY_W = 16;
+  localparam int unsigned LEAKY_GAIN = 15;
+  localparam logic [31:0] MON_OVR_RESET = 32'hFFFF_0003;
+
+  // Monitor flags carried to the estimator, the registers and the status word
+  typedef struct packed {
+    logic [SUBADCS-1:0] missing;
+    logic [SUBADCS-1:0] stuck;
+    logic               fs4;
+    logic               over_range;
+    logic               dead;
+    logic               gate;
+  } mon_flags_t;
+
+  // Reset value of every store word in its 32-bit register form
+  function automatic logic [STORE_DATA_W-1:0] word_reset(input logic [STORE_ADDR_W-1:0] index);
+    case (index)
+      STORE_ADDR_W'(WORD_FRAME_CFG): return FRAME_CFG_RESET;
+      STORE_ADDR_W'(WORD_LOOP_CTRL): return LOOP_CTRL_RESET;
+      STORE_ADDR_W'(WORD_LOOP_ACQ): return LOOP_ACQ_RESET;
+      STORE_ADDR_W'(WORD_LOOP_TRACK): return LOOP_TRACK_RESET;
+      STORE_ADDR_W'(WORD_LOCK_CFG): return LOCK_CFG_RESET;
+      STORE_ADDR_W'(WORD_RUNAWAY_CFG): return RUNAWAY_CFG_RESET;
+      STORE_ADDR_W'(WORD_MON_CFG): return MON_CFG_RESET;
+      STORE_ADDR_W'(WORD_MON_LEVEL): return MON_LEVEL_RESET;
+      STORE_ADDR_W'(WORD_MON_OVR): return MON_OVR_RESET;
+      default: return (word_kind(index) == KIND_GAIN) ? 32'(GAIN_ONE) : '0;
+    endcase
+  endfunction
+
+  // Bits of a store word that are stored, in the 32-bit form a read returns. A signed word
+  // stores its sign bit at the top of its field and reads it sign-extended.
+  function automatic logic [STORE_DATA_W-1:0] word_mask(input logic [STORE_ADDR_W-1:0] index,
+                                                        input variant_e variant);
+    case (index)
+      STORE_ADDR_W'(WORD_FRAME_CFG): return 32'hFFFF_003F;
+      STORE_ADDR_W'(WORD_LOOP_CTRL): return (variant == VARIANT_GOS) ? 32'h0000_0707 : 32'h0000_0303;
+      STORE_ADDR_W'(WORD_LOOP_ACQ), STORE_ADDR_W'(WORD_LOOP_TRACK): return 32'h001F_1F1F;
+      STORE_ADDR_W'(WORD_LOCK_CFG): return 32'hFFFF_FFFF;
+      STORE_ADDR_W'(WORD_RUNAWAY_CFG): return 32'h0000_00FF;
+      STORE_ADDR_W'(WORD_MON_CFG): return 32'h00FF_0F0F;
+      STORE_ADDR_W'(WORD_MON_LEVEL): return 32'h00FF_07FF;
+      STORE_ADDR_W'(WORD_MON_OVR): return 32'hFFFF_00FF;
+      default: begin
+        case (word_kind(index))
+          KIND_GAIN: return (32'd1 << GAIN_W) - 32'd1;
+          KIND_OFFSET: return (32'd1 << OFFSET_W) - 32'd1;
+          default: return (variant == VARIANT_GOS) ? (32'd1 << SKEW_W) - 32'd1 : '0;
+        endcase
+      end
+    endcase
+  endfunction
+
+  function automatic logic exponent_legal(input logic [7:0] field);
+    return field >= 8'(EXPONENT_MIN) && field <= 8'(EXPONENT_MAX);
+  endfunction
+
+  // Legal value of a merged write, before the ignored bits are dropped
+  function automatic logic word_legal(input logic [STORE_ADDR_W-1:0] index,
+                                      input logic [STORE_DATA_W-1:0] value);
+    logic [7:0] byte0;
+    logic [7:0] byte1;
+    logic [7:0] byte2;
+    logic [7:0] byte3;
+    byte0 = value[7:0];
+    byte1 = value[15:8];
+    byte2 = value[23:16];
+    byte3 = value[31:24];
+    case (index)
+      STORE_ADDR_W'(WORD_FRAME_CFG):
+      return value[5:0] >= 6'd1 && value[5:0] <= 6'(BLOCK_LEN_MAX) && value[31:16] != '0;
+      STORE_ADDR_W'(WORD_LOOP_CTRL): return 1'b1;
+      STORE_ADDR_W'(WORD_LOOP_ACQ), STORE_ADDR_W'(WORD_LOOP_TRACK):
+      return exponent_legal({3'd0, byte0[4:0]}) && exponent_legal({3'd0, byte1[4:0]})
+          && exponent_legal({3'd0, byte2[4:0]});
+      STORE_ADDR_W'(WORD_LOCK_CFG):
+      return byte0 >= 8'd2 && byte1 <= byte2 && byte3 >= 8'd2;
+      STORE_ADDR_W'(WORD_RUNAWAY_CFG): return byte0 >= 8'd1;
+      STORE_ADDR_W'(WORD_MON_CFG):
+      return value[3:0] >= 4'(MON_SHORT_LOG_MIN) && value[3:0] <= 4'(MON_SHORT_LOG_MAX)
+          && value[11:8] >= 4'(MON_LONG_LOG_MIN) && value[11:8] <= 4'(MON_LONG_LOG_MAX)
+          && byte2 >= 8'd1;
+      STORE_ADDR_W'(WORD_MON_LEVEL): return byte2 >= 8'd1;
+      STORE_ADDR_W'(WORD_MON_OVR): return byte0 >= 8'd1 && value[31:16] != '0;
+      default: begin
+        case (word_kind(index))
+          KIND_GAIN: return value >= 32'(GAIN_MIN) && value <= 32'(GAIN_MAX);
+          KIND_OFFSET: return $signed(value) >= OFFSET_MIN && $signed(value) <= OFFSET_MAX;
+          default: return $signed(value) >= SKEW_MIN && $signed(value) <= SKEW_MAX;
+        endcase
+      end
+    endcase
+  endfunction
 
   // APB register map, byte addresses
   localparam int unsigned APB_ADDR_W = 12;
@@ -159,37 +414,68 @@ package elb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SNAP_OFFSET0 = 12'h140;
   localparam logic [APB_ADDR_W-1:0] REG_SNAP_SKEW0 = 12'h150;
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_CFG = 12'h160;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_CTRL = 12'h164;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_ACQ = 12'h168;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_TRACK = 12'h16C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK_CFG = 12'h170;
+  localparam logic [APB_ADDR_W-1:0] REG_RUNAWAY_CFG = 12'h174;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_CFG = 12'h178;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_LEVEL = 12'h17C;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_OVR = 12'h180;
   localparam logic [APB_ADDR_W-1:0] REG_OVR_CAPTURE = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_STATUS = 12'h204;
   localparam logic [APB_ADDR_W-1:0] REG_DROP_COUNT = 12'h208;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_COUNT = 12'h20C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_SUMMARY = 12'h210;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_STATUS = 12'h214;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_STUCK01 = 12'h218;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_STUCK23 = 12'h21C;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_MISSING = 12'h220;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_STATE0 = 12'h240;
 
   localparam logic [31:0] ID_VALUE_GO = 32'h454C_4200;
   localparam logic [31:0] ID_VALUE_GOS = 32'h454C_4201;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-
-  // FRAME_CFG fields
-  localparam int unsigned FRAME_CFG_LEN_LSB = 0;
-  localparam int unsigned FRAME_CFG_BLOCKS_LSB = 16;
-  localparam logic [31:0] FRAME_CFG_RESET = 32'h0001_0010;
+  localparam logic [31:0] VERSION_VALUE = 32'h0002_0000;
 
   // Alarm bits, sticky in the system domain
   localparam int unsigned ALARM_OVERFLOW = 0;
   localparam int unsigned ALARM_UNDERFLOW = 1;
   localparam int unsigned ALARM_FRAME = 2;
   localparam int unsigned ALARM_OVER_RANGE = 3;
-  localparam int unsigned ALARMS = 4;
-  localparam logic [31:0] ALARM_MASK_RESET = 32'h0000_000F;
+  localparam int unsigned ALARM_DEAD = 4;
+  localparam int unsigned ALARM_OVR_RATE = 5;
+  localparam int unsigned ALARM_FS4 = 6;
+  localparam int unsigned ALARM_STUCK = 7;
+  localparam int unsigned ALARM_MISSING = 8;
+  localparam int unsigned ALARM_RUNAWAY = 9;
+  localparam int unsigned ALARM_TMR = 10;
+  localparam int unsigned ALARMS = 11;
+  localparam logic [31:0] ALARM_MASK_RESET = 32'h0000_07FF;
 
   // Converter-side events sent to the system side as toggles
   localparam int unsigned EVENT_OVERFLOW = 0;
   localparam int unsigned EVENT_FRAME = 1;
   localparam int unsigned EVENT_OVER_RANGE = 2;
-  localparam int unsigned EVENTS = 3;
+  localparam int unsigned EVENT_DEAD = 3;
+  localparam int unsigned EVENT_OVR_RATE = 4;
+  localparam int unsigned EVENT_FS4 = 5;
+  localparam int unsigned EVENT_STUCK = 6;
+  localparam int unsigned EVENT_MISSING = 7;
+  localparam int unsigned EVENT_RUNAWAY = 8;
+  localparam int unsigned EVENT_TMR = 9;
+  localparam int unsigned EVENTS = 10;
 
-  // Converter-side status carried by the mailbox
+  // Converter-side status carried by the mailbox (CONV_STATUS layout, bit 0 last)
   typedef struct packed {
-    logic [SUBADCS-1:0] over_range;
-    frame_state_e frame_state;
+    logic                  missing;
+    logic                  stuck;
+    logic                  fs4;
+    logic                  over_range_rate;
+    logic                  dead;
+    logic                  gate;
+    logic [LOOP_TYPES-1:0] loop_lock;
+    logic [SUBADCS-1:0]    over_range;
+    frame_state_e          frame_state;
   } conv_status_t;
 
   localparam int unsigned CONV_STATUS_W = $bits(conv_status_t);
@@ -202,6 +488,13 @@ package elb_pkg;
   localparam int unsigned STATUS_FRAME_LOCK = 9;
   localparam int unsigned STATUS_CONV_READY = 10;
   localparam int unsigned STATUS_STREAM_ACTIVE = 11;
+  localparam int unsigned STATUS_LOOP_LOCK_LSB = 12;
+  localparam int unsigned STATUS_GATE = 15;
   localparam int unsigned STATUS_OVER_RANGE_LSB = 16;
+  localparam int unsigned STATUS_DEAD = 20;
+  localparam int unsigned STATUS_OVR_RATE = 21;
+  localparam int unsigned STATUS_FS4 = 22;
+  localparam int unsigned STATUS_STUCK = 23;
+  localparam int unsigned STATUS_MISSING = 24;
 
 endpackage

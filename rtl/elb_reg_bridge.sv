@@ -283,10 +283,11 @@ module elb_reg_bridge
   // Mailbox control
   // A new copy waits for the link to leave its reset state. By then the system side has
   // seen our reset and has stopped looking at any copy from before it.
-  assign status_now = '{
-          over_range: ingress_bridge_over_range,
-          frame_state: align_bridge_frame_state
-      };
+  always_comb begin
+    status_now             = '0;
+    status_now.over_range  = ingress_bridge_over_range;
+    status_now.frame_state = align_bridge_frame_state;
+  end
   assign mailbox_load = mailbox_q.state == MAILBOX_IDLE && bridge_q.link != LINK_RESET
                      && !sys_seen.mailbox_ack;
   assign mailbox_flip = mailbox_q.pending | conv_bridge_event;

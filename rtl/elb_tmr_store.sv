@@ -45,8 +45,14 @@ module elb_tmr_store
   logic                    write_notify;
   logic [STORE_ADDR_W-1:0] write_index;
   logic [STORE_DATA_W-1:0] write_data;
+  // Writer of the granted write, for the testbench probe; the bridge is the only writer here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [             1:0] write_source;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ STORE_WORDS-1:0] word_write;
   logic [    CONFIG_W-1:0] config_q;
+
+  assign write_source = 2'd1;
 
   // Fixed-priority arbiter
   always_comb begin
@@ -119,6 +125,22 @@ module elb_tmr_store
       );
 
       assign store_word[word] = STORE_DATA_W'(signed'(value));
+    end else if (word != WORD_FRAME_CFG) begin : gen_other
+      localparam logic [STORE_DATA_W-1:0] MASK = word_mask(word, VARIANT);
+      logic [STORE_DATA_W-1:0] value;
+
+      elb_tmr_reg #(
+          .WIDTH      (STORE_DATA_W),
+          .RESET_VALUE(word_reset(word))
+      ) u_word (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .enable(word_write[word]),
+          .d     (write_data & MASK),
+          .q     (value)
+      );
+
+      assign store_word[word] = value;
     end else begin : gen_config
       // Bits 15:6 of FRAME_CFG are not stored
       elb_tmr_reg #(

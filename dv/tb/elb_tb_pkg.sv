@@ -89,13 +89,19 @@ interface elb_probe_if (
 );
   import elb_pkg::*;
 
-  logic                         ram_wr_en;
-  logic            [BEAT_W-1:0] ram_wr_data;
-  longint unsigned              edge_count;
+  logic                               ram_wr_en;
+  logic            [      BEAT_W-1:0] ram_wr_data;
+  longint unsigned                    edge_count;
+  // Granted store write of each edge: valid, word index, 32-bit value, writer
+  logic                               store_write_valid;
+  logic            [STORE_ADDR_W-1:0] store_write_index;
+  logic            [STORE_DATA_W-1:0] store_write_data;
+  logic            [             1:0] store_write_source;
 
   clocking mon_cb @(posedge clk);
     default input #1step;
     input ram_wr_en, ram_wr_data, edge_count;
+    input store_write_valid, store_write_index, store_write_data, store_write_source;
   endclocking
 endinterface
 
@@ -143,11 +149,16 @@ package elb_tb_pkg;
   `include "elb_scoreboard.svh"
   `include "elb_apb_agent.svh"
   `include "elb_reg_model.svh"
+  `include "elb_mon_model.svh"
+  `include "elb_lms_model.svh"
   `include "elb_env.svh"
   `include "tests_datapath.svh"
   `include "tests_stream.svh"
   `include "tests_reset.svh"
   `include "tests_upset.svh"
   `include "tests_regs.svh"
+  `include "tests_lms.svh"
+  `include "tests_health.svh"
+  `include "tests_scrub.svh"
 
 endpackage

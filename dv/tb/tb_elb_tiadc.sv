@@ -73,8 +73,12 @@ module tb_elb_tiadc
         .status        (sys_if.status)
     );
 
-    assign probe_if.ram_wr_en   = u_dut.u_tiadc.u_ram.wr_en;
-    assign probe_if.ram_wr_data = u_dut.u_tiadc.u_ram.wr_data;
+    assign probe_if.ram_wr_en          = u_dut.u_tiadc.u_ram.wr_en;
+    assign probe_if.ram_wr_data        = u_dut.u_tiadc.u_ram.wr_data;
+    assign probe_if.store_write_valid  = u_dut.u_tiadc.u_store.write_valid;
+    assign probe_if.store_write_index  = u_dut.u_tiadc.u_store.write_index;
+    assign probe_if.store_write_data   = u_dut.u_tiadc.u_store.write_data;
+    assign probe_if.store_write_source = u_dut.u_tiadc.u_store.write_source;
   end else begin : g_go
     elb_tiadc_go u_dut (
         .adc_clk       (adc_clk),
@@ -103,8 +107,12 @@ module tb_elb_tiadc
         .status        (sys_if.status)
     );
 
-    assign probe_if.ram_wr_en   = u_dut.u_tiadc.u_ram.wr_en;
-    assign probe_if.ram_wr_data = u_dut.u_tiadc.u_ram.wr_data;
+    assign probe_if.ram_wr_en          = u_dut.u_tiadc.u_ram.wr_en;
+    assign probe_if.ram_wr_data        = u_dut.u_tiadc.u_ram.wr_data;
+    assign probe_if.store_write_valid  = u_dut.u_tiadc.u_store.write_valid;
+    assign probe_if.store_write_index  = u_dut.u_tiadc.u_store.write_index;
+    assign probe_if.store_write_data   = u_dut.u_tiadc.u_store.write_data;
+    assign probe_if.store_write_source = u_dut.u_tiadc.u_store.write_source;
   end
 
   // Test
@@ -138,6 +146,18 @@ module tb_elb_tiadc
     end
     if (!any_known) begin
       regs_run_test(cfg.test_name, env, known);
+      any_known |= known;
+    end
+    if (!any_known) begin
+      lms_run_test(cfg.test_name, env, known);
+      any_known |= known;
+    end
+    if (!any_known) begin
+      health_run_test(cfg.test_name, env, known);
+      any_known |= known;
+    end
+    if (!any_known) begin
+      scrub_run_test(cfg.test_name, env, known);
       any_known |= known;
     end
 

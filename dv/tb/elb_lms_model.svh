@@ -1,0 +1,1 @@
+// Loop model of the estimator
