@@ -167,6 +167,13 @@ package elb_pkg;
     return index < STORE_ADDR_W'(WORD_SNAP_GAIN);
   endfunction
 
+  // Store writers in priority order, lowest index wins
+  localparam int unsigned STORE_REQUESTERS = 4;
+  localparam int unsigned REQ_RECOVERY = 0;
+  localparam int unsigned REQ_BRIDGE = 1;
+  localparam int unsigned REQ_LMS = 2;
+  localparam int unsigned REQ_SCRUB = 3;
+
   // Loops: three types, four coefficients each, in step order
   localparam int unsigned LOOP_TYPES = 3;
   localparam int unsigned LOOP_OFFSET = 0;
@@ -255,9 +262,9 @@ package elb_pkg;
   typedef struct packed {
     logic [LOCK_COUNT_W-1:0] clamp_run;
     logic [LOCK_COUNT_W-1:0] alt_run;
-    logic [2:0]              reserved_13;
+    logic [2:0]              reserved_high;
     logic [EXPONENT_W-1:0]   exponent;
-    logic [6:0]              reserved_1;
+    logic [6:0]              reserved_low;
     logic                    locked;
   } coef_status_t;
 
@@ -303,6 +310,14 @@ package elb_pkg;
   localparam int unsigned LEAKY_W = 16;
   localparam int unsigned LEAKY_GAIN = 15;
   localparam logic [31:0] MON_OVR_RESET = 32'hFFFF_0003;
+
+  // Monitor events, one-cycle pulses
+  localparam int unsigned MON_EVENTS = 5;
+  localparam int unsigned MON_EVENT_DEAD = 0;
+  localparam int unsigned MON_EVENT_OVR_RATE = 1;
+  localparam int unsigned MON_EVENT_FS4 = 2;
+  localparam int unsigned MON_EVENT_STUCK = 3;
+  localparam int unsigned MON_EVENT_MISSING = 4;
 
   // Monitor flags carried to the estimator, the registers and the status word
   typedef struct packed {

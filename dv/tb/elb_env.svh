@@ -22,6 +22,8 @@ class elb_env;
   elb_scoreboard sb;
   elb_apb_agent apb;
   elb_reg_model reg_model;
+  elb_mon_model mon_model;
+  elb_lms_model lms_model;
 
   // RAM writes seen at the FIFO write port, when recording is on
   bit record_ram_writes;
@@ -52,6 +54,8 @@ class elb_env;
     axis.sb = sb;
     apb = new(apb_vif);
     reg_model = new(cfg.is_gos());
+    mon_model = new(cfg, adc_vif, probe_vif);
+    lms_model = new(cfg);
     record_ram_writes = 1'b0;
     errors = 0;
     adc_reset_seen = 1'b0;
@@ -86,6 +90,7 @@ class elb_env;
     conv.run();
     axis.run();
     apb.start();
+    mon_model.run();
     fork
       feed_frame_model();
       watch_adc_reset();

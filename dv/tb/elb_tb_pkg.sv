@@ -160,5 +160,6 @@ package elb_tb_pkg;
   `include "tests_lms.svh"
   `include "tests_health.svh"
   `include "tests_scrub.svh"
+  `include "tests_perf.svh"
 
 endpackage

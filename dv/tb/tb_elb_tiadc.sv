@@ -160,6 +160,10 @@ module tb_elb_tiadc
       scrub_run_test(cfg.test_name, env, known);
       any_known |= known;
     end
+    if (!any_known) begin
+      perf_run_test(cfg.test_name, env, known);
+      any_known |= known;
+    end
 
     if (!any_known) env.fail($sformatf("unknown test '%s'", cfg.test_name));
     if (env.failures() == 0) begin
