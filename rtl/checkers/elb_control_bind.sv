@@ -48,16 +48,20 @@ bind elb_reg_bridge elb_reg_bridge_chk u_reg_bridge_chk (
 );
 
 bind elb_tmr_store elb_tmr_store_chk #(
-    .VARIANT   (VARIANT),
-    .REQUESTERS(REQUESTERS)
+    .VARIANT(VARIANT)
 ) u_tmr_store_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .requester_store_valid(requester_store_valid),
-    .store_requester_grant(store_requester_grant),
-    .write_valid          (write_valid),
-    .write_index          (write_index),
-    .write_data           (write_data),
-    .word_write           (word_write),
-    .store_word           (store_word)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .requester_store_valid  (requester_store_valid),
+    .requester_store_index  (requester_store_index),
+    .requester_store_data   (requester_store_data),
+    .store_requester_grant  (store_requester_grant),
+    .write_valid            (write_valid),
+    .write_index            (write_index),
+    .write_data             (write_data),
+    .write_source           (write_source),
+    .word_write             (word_write),
+    .store_word             (store_word),
+    .store_copies           (store_copies),
+    .store_frame_cfg_written(store_frame_cfg_written)
 );
