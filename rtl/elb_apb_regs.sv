@@ -110,11 +110,6 @@ module elb_apb_regs
       status: conv_status_t'('0)
   };
 
-  function automatic logic skew_word(input logic [STORE_ADDR_W-1:0] index);
-    return (index >= STORE_ADDR_W'(WORD_SKEW) && index < STORE_ADDR_W'(WORD_SNAP_GAIN))
-        || (index >= STORE_ADDR_W'(WORD_SNAP_SKEW) && index < STORE_ADDR_W'(WORD_FRAME_CFG));
-  endfunction
-
   function automatic word_addr_t word_of(input logic [APB_ADDR_W-1:0] byte_addr);
     return word_addr_t'(byte_addr >> 2);
   endfunction
@@ -130,6 +125,14 @@ module elb_apb_regs
   localparam word_addr_t WORD_OVR_CAPTURE = word_of(REG_OVR_CAPTURE);
   localparam word_addr_t WORD_FRAME_STATUS = word_of(REG_FRAME_STATUS);
   localparam word_addr_t WORD_DROP_COUNT = word_of(REG_DROP_COUNT);
+  localparam word_addr_t WORD_SCRUB_COUNT = word_of(REG_SCRUB_COUNT);
+  localparam word_addr_t WORD_LOOP_SUMMARY = word_of(REG_LOOP_SUMMARY);
+  localparam word_addr_t WORD_MON_STATUS = word_of(REG_MON_STATUS);
+  localparam word_addr_t WORD_MON_STUCK01 = word_of(REG_MON_STUCK01);
+  localparam word_addr_t WORD_MON_STUCK23 = word_of(REG_MON_STUCK23);
+  localparam word_addr_t WORD_MON_MISSING = word_of(REG_MON_MISSING);
+  localparam word_addr_t WORD_LOOP_STATE0 = word_of(REG_LOOP_STATE0);
+  localparam int unsigned LOOP_STATES = (VARIANT == VARIANT_GOS) ? COEFS : COEFS - SUBADCS;
 
   logic                                run;
   logic                                access;
@@ -165,6 +168,7 @@ module elb_apb_regs
   logic             [      EVENTS-1:0] mailbox_event;
   logic             [      ALARMS-1:0] alarm_set;
   logic             [      ALARMS-1:0] alarm_clear;
+  logic             [      ALARMS-1:0] alarm_strobe;
   logic                                alarm_enable;
   logic             [      ALARMS-1:0] alarm_q;
   logic                                mask_write;
@@ -194,14 +198,21 @@ module elb_apb_regs
       WORD_ALARM, WORD_ALARM_MASK: begin
         sys_hit = 1'b1;
       end
-      WORD_OVR_CAPTURE: begin
+      WORD_OVR_CAPTURE, WORD_SCRUB_COUNT: begin
         conv_reg_hit = 1'b1;
       end
-      WORD_FRAME_STATUS, WORD_DROP_COUNT: begin
+      WORD_FRAME_STATUS, WORD_DROP_COUNT, WORD_LOOP_SUMMARY, WORD_MON_STATUS, WORD_MON_STUCK01,
+          WORD_MON_STUCK23, WORD_MON_MISSING: begin
         conv_reg_hit = 1'b1;
         read_only    = 1'b1;
       end
-      default: ;
+      default: begin
+        if (word_addr >= WORD_LOOP_STATE0 && word_addr < WORD_LOOP_STATE0 + word_addr_t'(LOOP_STATES))
+        begin
+          conv_reg_hit = 1'b1;
+          read_only    = 1'b1;
+        end
+      end
     endcase
   end
 
@@ -370,10 +381,22 @@ module elb_apb_regs
     alarm_set[ALARM_UNDERFLOW]  = fifo_regs_underflow;
     alarm_set[ALARM_FRAME]      = mailbox_event[EVENT_FRAME];
     alarm_set[ALARM_OVER_RANGE] = mailbox_event[EVENT_OVER_RANGE];
+    alarm_set[ALARM_DEAD]       = mailbox_event[EVENT_DEAD];
+    alarm_set[ALARM_OVR_RATE]   = mailbox_event[EVENT_OVR_RATE];
+    alarm_set[ALARM_FS4]        = mailbox_event[EVENT_FS4];
+    alarm_set[ALARM_STUCK]      = mailbox_event[EVENT_STUCK];
+    alarm_set[ALARM_MISSING]    = mailbox_event[EVENT_MISSING];
+    alarm_set[ALARM_RUNAWAY]    = mailbox_event[EVENT_RUNAWAY];
+    alarm_set[ALARM_TMR]        = mailbox_event[EVENT_TMR];
   end
 
-  assign alarm_clear = (local_access && apb_pwrite && word_addr == WORD_ALARM && apb_pstrb[0])
-                     ? apb_pwdata[ALARMS-1:0] : '0;
+  // Alarm and mask bits under their byte strobes
+  for (genvar alarm = 0; alarm < ALARMS; alarm++) begin : gen_alarm_strobe
+    assign alarm_strobe[alarm] = apb_pstrb[alarm/8];
+  end
+
+  assign alarm_clear = (local_access && apb_pwrite && word_addr == WORD_ALARM)
+                     ? apb_pwdata[ALARMS-1:0] & alarm_strobe : '0;
   assign alarm_enable = (alarm_set != '0) || (alarm_clear != '0);
 
   // A set wins over a clear in the same cycle
@@ -388,7 +411,8 @@ module elb_apb_regs
       .q     (alarm_q)
   );
 
-  assign mask_write = local_access && apb_pwrite && word_addr == WORD_ALARM_MASK && apb_pstrb[0];
+  assign mask_write = local_access && apb_pwrite && word_addr == WORD_ALARM_MASK
+                    && (alarm_strobe != '0);
 
   elb_tmr_reg #(
       .WIDTH      (ALARMS),
@@ -397,7 +421,7 @@ module elb_apb_regs
       .clk   (clk),
       .rst_n (rst_n),
       .enable(mask_write),
-      .d     (apb_pwdata[ALARMS-1:0]),
+      .d     ((mask_q & ~alarm_strobe) | (apb_pwdata[ALARMS-1:0] & alarm_strobe)),
       .q     (mask_q)
   );
 
@@ -422,6 +446,13 @@ module elb_apb_regs
     status_d[STATUS_CONV_READY]                = bridge_q.link == LINK_UP;
     status_d[STATUS_STREAM_ACTIVE]             = fifo_regs_stream_active;
     status_d[STATUS_OVER_RANGE_LSB+:SUBADCS]   = mailbox_q.status.over_range;
+    status_d[STATUS_LOOP_LOCK_LSB+:LOOP_TYPES] = mailbox_q.status.loop_lock;
+    status_d[STATUS_GATE]                      = mailbox_q.status.gate;
+    status_d[STATUS_DEAD]                      = mailbox_q.status.dead;
+    status_d[STATUS_OVR_RATE]                  = mailbox_q.status.over_range_rate;
+    status_d[STATUS_FS4]                       = mailbox_q.status.fs4;
+    status_d[STATUS_STUCK]                     = mailbox_q.status.stuck;
+    status_d[STATUS_MISSING]                   = mailbox_q.status.missing;
   end
 
   always_ff @(posedge clk or negedge rst_n[0]) begin

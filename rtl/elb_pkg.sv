@@ -219,9 +219,10 @@ package elb_pkg;
     SUM_NEGATIVE = 2'd3
   } sum_sign_e;
 
-  // Beats between the window close and the first beat counted again, past the last write
-  localparam int unsigned VOTE_ENTRY_GOS = DP_STAGES_GOS + 2;
-  localparam int unsigned VOTE_ENTRY_GO = DP_STAGES_GO + 2;
+  // Entries skipped after the last write of a step sequence. GOS skips one more, because the
+  // differentiator of a beat reaches back into the beat before it.
+  localparam int unsigned VOTE_SETTLE_GOS = DP_STAGES_GOS + 3;
+  localparam int unsigned VOTE_SETTLE_GO = DP_STAGES_GO + 2;
 
   // Step exponents and lock parameters
   localparam int unsigned EXPONENT_W = 5;
@@ -239,13 +240,13 @@ package elb_pkg;
 
   // Loop state of one coefficient
   typedef struct packed {
-    coef_state_e              state;
-    logic [GEAR_W-1:0]        gear;
-    logic                     last_up;
-    logic [LOCK_COUNT_W-1:0]  alt_run;
-    logic [LOCK_COUNT_W-1:0]  block_steps;
-    logic signed [NET_W-1:0]  net;
-    logic [LOCK_COUNT_W-1:0]  clamp_run;
+    coef_state_e             state;
+    logic [GEAR_W-1:0]       gear;
+    logic                    last_up;
+    logic [LOCK_COUNT_W-1:0] alt_run;
+    logic [LOCK_COUNT_W-1:0] block_steps;
+    logic signed [NET_W-1:0] net;
+    logic [LOCK_COUNT_W-1:0] clamp_run;
   } coef_fsm_t;
 
   localparam coef_fsm_t COEF_FSM_RESET = '{
@@ -299,7 +300,7 @@ package elb_pkg;
   localparam int unsigned MON_SHORT_LOG_MIN = 4;
   localparam int unsigned MON_SHORT_LOG_MAX = 8;
   localparam int unsigned MON_LONG_LOG_MIN = 8;
-  localparam int unsigned MON_LONG_LOG_MAX = 16;
+  localparam int unsigned MON_LONG_LOG_MAX = 15;
   localparam logic [31:0] MON_CFG_RESET = 32'h0008_0C06;
   localparam int unsigned MON_LEVEL_DEAD_LSB = 0;
   localparam int unsigned MON_LEVEL_DEAD_W = 11;
@@ -309,6 +310,7 @@ package elb_pkg;
   localparam int unsigned MON_OVR_LIMIT_LSB = 16;
   localparam int unsigned LEAKY_W = 16;
   localparam int unsigned LEAKY_GAIN = 15;
+  localparam int unsigned LEAKY_TRIP = 240;
   localparam logic [31:0] MON_OVR_RESET = 32'hFFFF_0003;
 
   // Monitor events, one-cycle pulses
@@ -351,7 +353,8 @@ package elb_pkg;
                                                         input variant_e variant);
     case (index)
       STORE_ADDR_W'(WORD_FRAME_CFG): return 32'hFFFF_003F;
-      STORE_ADDR_W'(WORD_LOOP_CTRL): return (variant == VARIANT_GOS) ? 32'h0000_0707 : 32'h0000_0303;
+      STORE_ADDR_W'(WORD_LOOP_CTRL):
+      return (variant == VARIANT_GOS) ? 32'h0000_0707 : 32'h0000_0303;
       STORE_ADDR_W'(WORD_LOOP_ACQ), STORE_ADDR_W'(WORD_LOOP_TRACK): return 32'h001F_1F1F;
       STORE_ADDR_W'(WORD_LOCK_CFG): return 32'hFFFF_FFFF;
       STORE_ADDR_W'(WORD_RUNAWAY_CFG): return 32'h0000_00FF;
@@ -359,7 +362,9 @@ package elb_pkg;
       STORE_ADDR_W'(WORD_MON_LEVEL): return 32'h00FF_07FF;
       STORE_ADDR_W'(WORD_MON_OVR): return 32'hFFFF_00FF;
       default: begin
-        case (word_kind(index))
+        case (word_kind(
+            index
+        ))
           KIND_GAIN: return (32'd1 << GAIN_W) - 32'd1;
           KIND_OFFSET: return (32'd1 << OFFSET_W) - 32'd1;
           default: return (variant == VARIANT_GOS) ? (32'd1 << SKEW_W) - 32'd1 : '0;
@@ -388,19 +393,26 @@ package elb_pkg;
       return value[5:0] >= 6'd1 && value[5:0] <= 6'(BLOCK_LEN_MAX) && value[31:16] != '0;
       STORE_ADDR_W'(WORD_LOOP_CTRL): return 1'b1;
       STORE_ADDR_W'(WORD_LOOP_ACQ), STORE_ADDR_W'(WORD_LOOP_TRACK):
-      return exponent_legal({3'd0, byte0[4:0]}) && exponent_legal({3'd0, byte1[4:0]})
-          && exponent_legal({3'd0, byte2[4:0]});
+      return exponent_legal(
+          {3'd0, byte0[4:0]}
+      ) && exponent_legal(
+          {3'd0, byte1[4:0]}
+      ) && exponent_legal(
+          {3'd0, byte2[4:0]}
+      );
       STORE_ADDR_W'(WORD_LOCK_CFG):
-      return byte0 >= 8'd2 && byte1 <= byte2 && byte3 >= 8'd2;
+      return byte0 >= 8'd2 && byte1 <= byte2 && byte2 < byte0 && byte3 >= 8'd2;
       STORE_ADDR_W'(WORD_RUNAWAY_CFG): return byte0 >= 8'd1;
       STORE_ADDR_W'(WORD_MON_CFG):
       return value[3:0] >= 4'(MON_SHORT_LOG_MIN) && value[3:0] <= 4'(MON_SHORT_LOG_MAX)
-          && value[11:8] >= 4'(MON_LONG_LOG_MIN) && value[11:8] <= 4'(MON_LONG_LOG_MAX)
+          && value[11:8] >= 4'(MON_LONG_LOG_MIN)
           && byte2 >= 8'd1;
       STORE_ADDR_W'(WORD_MON_LEVEL): return byte2 >= 8'd1;
       STORE_ADDR_W'(WORD_MON_OVR): return byte0 >= 8'd1 && value[31:16] != '0;
       default: begin
-        case (word_kind(index))
+        case (word_kind(
+            index
+        ))
           KIND_GAIN: return value >= 32'(GAIN_MIN) && value <= 32'(GAIN_MAX);
           KIND_OFFSET: return $signed(value) >= OFFSET_MIN && $signed(value) <= OFFSET_MAX;
           default: return $signed(value) >= SKEW_MIN && $signed(value) <= SKEW_MAX;

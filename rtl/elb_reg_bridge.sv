@@ -40,10 +40,21 @@ module elb_reg_bridge
     input  frame_state_e                                      align_bridge_frame_state,
     input  logic         [  APB_DATA_W-1:0]                   align_bridge_frame_status,
     input  logic         [  APB_DATA_W-1:0]                   fifo_bridge_drop_count,
+    input  logic         [            15:0]                   scrub_bridge_corrections,
+    input  logic         [            15:0]                   scrub_bridge_recoveries,
+    output logic                                              bridge_scrub_clear_corrections,
+    output logic                                              bridge_scrub_clear_recoveries,
+    input  coef_status_t [       COEFS-1:0]                   lms_bridge_coef_status,
+    input  logic         [  LOOP_TYPES-1:0]                   lms_bridge_loop_lock,
+    input  mon_flags_t                                        mon_bridge_flags,
+    input  logic         [     SUBADCS-1:0][    SAMPLE_W-1:0] mon_bridge_stuck_bits,
+    input  logic         [     SUBADCS-1:0][             7:0] mon_bridge_missing_codes,
+    input  logic         [     LEAKY_W-1:0]                   mon_bridge_leaky,
     input  logic         [      EVENTS-1:0]                   conv_bridge_event
 );
 
   localparam int unsigned STROBES = APB_DATA_W / 8;
+  localparam int unsigned LOOP_STATE_INDEX_W = $clog2(COEFS);
   localparam int unsigned WORD_ADDR_W = APB_ADDR_W - 2;
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
@@ -102,55 +113,35 @@ module elb_reg_bridge
       toggle: '0
   };
 
-  function automatic word_kind_e kind_of(input logic [STORE_ADDR_W-1:0] index);
-    if (index < STORE_ADDR_W'(WORD_OFFSET)) return KIND_GAIN;
-    else if (index < STORE_ADDR_W'(WORD_SKEW)) return KIND_OFFSET;
-    else if (index < STORE_ADDR_W'(WORD_SNAP_GAIN)) return KIND_SKEW;
-    else if (index < STORE_ADDR_W'(WORD_SNAP_OFFSET)) return KIND_GAIN;
-    else if (index < STORE_ADDR_W'(WORD_SNAP_SKEW)) return KIND_OFFSET;
-    else if (index < STORE_ADDR_W'(WORD_FRAME_CFG)) return KIND_SKEW;
-    else return KIND_CONFIG;
-  endfunction
-
-  // Legal range of a merged word, in the form a read returns
-  function automatic logic word_legal(input word_kind_e kind, input logic [STORE_DATA_W-1:0] value);
-    logic [BLOCK_LEN_W-1:0] block_len;
-    logic [BLOCKS_W-1:0] blocks;
-    block_len = value[FRAME_CFG_LEN_LSB+:BLOCK_LEN_W];
-    blocks    = value[FRAME_CFG_BLOCKS_LSB+:BLOCKS_W];
-    case (kind)
-      KIND_GAIN: return value >= STORE_DATA_W'(GAIN_MIN) && value <= STORE_DATA_W'(GAIN_MAX);
-      KIND_OFFSET: return $signed(value) >= OFFSET_MIN && $signed(value) <= OFFSET_MAX;
-      KIND_SKEW: return $signed(value) >= SKEW_MIN && $signed(value) <= SKEW_MAX;
-      default:
-      return block_len >= BLOCK_LEN_W'(1) && block_len <= BLOCK_LEN_W'(BLOCK_LEN_MAX)
-          && blocks != '0;
-    endcase
-  endfunction
-
-  bridge_control_t                     bridge_d;
-  bridge_control_t                     bridge_q;
-  mailbox_control_t                    mailbox_d;
-  mailbox_control_t                    mailbox_q;
-  sys_flags_t                          sys_seen;
-  logic                                start;
-  logic                                respond;
-  logic                                respond_error;
-  logic             [  APB_DATA_W-1:0] read_data;
-  logic             [  APB_DATA_W-1:0] response_data_q;
-  logic             [STORE_ADDR_W-1:0] store_index;
-  logic                                store_target;
-  logic             [STORE_DATA_W-1:0] store_current;
-  logic             [STORE_DATA_W-1:0] strobe_mask;
-  logic             [STORE_DATA_W-1:0] merged;
-  logic                                merged_legal;
-  word_addr_t                          word_addr;
-  logic                                mailbox_load;
-  logic             [      EVENTS-1:0] mailbox_flip;
-  conv_status_t                        status_now;
-  conv_status_t                        mailbox_status_q;
-  logic             [      EVENTS-1:0] mailbox_toggle_q;
-  logic                                mailbox_fresh_q;
+  bridge_control_t                           bridge_d;
+  bridge_control_t                           bridge_q;
+  mailbox_control_t                          mailbox_d;
+  mailbox_control_t                          mailbox_q;
+  sys_flags_t                                sys_seen;
+  logic                                      start;
+  logic                                      respond;
+  logic                                      respond_error;
+  logic             [        APB_DATA_W-1:0] read_data;
+  logic             [        APB_DATA_W-1:0] response_data_q;
+  logic             [      STORE_ADDR_W-1:0] store_index;
+  logic                                      store_target;
+  logic             [      STORE_DATA_W-1:0] store_current;
+  logic             [      STORE_DATA_W-1:0] strobe_mask;
+  logic             [      STORE_DATA_W-1:0] merged;
+  logic                                      merged_legal;
+  word_addr_t                                word_addr;
+  logic                                      mailbox_load;
+  logic             [            EVENTS-1:0] mailbox_flip;
+  conv_status_t                              status_now;
+  conv_status_t                              mailbox_status_q;
+  logic             [            EVENTS-1:0] mailbox_toggle_q;
+  logic                                      mailbox_fresh_q;
+  logic             [        APB_DATA_W-1:0] loop_summary;
+  logic             [        APB_DATA_W-1:0] mon_status;
+  logic             [        APB_DATA_W-1:0] stuck_low;
+  logic             [        APB_DATA_W-1:0] stuck_high;
+  logic             [LOOP_STATE_INDEX_W-1:0] loop_state_index;
+  logic                                      scrub_write;
 
   // System flags
   elb_ptr_sync #(
@@ -183,14 +174,49 @@ module elb_reg_bridge
   end
 
   assign merged       = (store_current & ~strobe_mask) | (sys_conv_wdata & strobe_mask);
-  assign merged_legal = word_legal(kind_of(store_index), merged);
+  assign merged_legal = word_legal(store_index, merged);
+
+  // Converter status registers
+  always_comb begin
+    loop_summary                 = '0;
+    loop_summary[LOOP_TYPES-1:0] = lms_bridge_loop_lock;
+    loop_summary[LOOP_TYPES]     = mon_bridge_flags.gate;
+
+    mon_status                   = '0;
+    mon_status[0]                = mon_bridge_flags.dead;
+    mon_status[1]                = mon_bridge_flags.over_range;
+    mon_status[2]                = mon_bridge_flags.fs4;
+    mon_status[3]                = mon_bridge_flags.gate;
+    mon_status[4+:SUBADCS]       = mon_bridge_flags.stuck;
+    mon_status[8+:SUBADCS]       = mon_bridge_flags.missing;
+    mon_status[16+:LEAKY_W]      = mon_bridge_leaky;
+
+    stuck_low                    = '0;
+    stuck_low[0+:SAMPLE_W]       = mon_bridge_stuck_bits[0];
+    stuck_low[16+:SAMPLE_W]      = mon_bridge_stuck_bits[1];
+    stuck_high                   = '0;
+    stuck_high[0+:SAMPLE_W]      = mon_bridge_stuck_bits[2];
+    stuck_high[16+:SAMPLE_W]     = mon_bridge_stuck_bits[3];
+  end
+
+  assign loop_state_index = LOOP_STATE_INDEX_W'(word_addr - REG_LOOP_STATE0[APB_ADDR_W-1:2]);
 
   always_comb begin
     case (word_addr)
       REG_FRAME_STATUS[APB_ADDR_W-1:2]: read_data = align_bridge_frame_status;
       REG_DROP_COUNT[APB_ADDR_W-1:2]: read_data = fifo_bridge_drop_count;
+      REG_SCRUB_COUNT[APB_ADDR_W-1:2]:
+      read_data = {scrub_bridge_recoveries, scrub_bridge_corrections};
+      REG_LOOP_SUMMARY[APB_ADDR_W-1:2]: read_data = loop_summary;
+      REG_MON_STATUS[APB_ADDR_W-1:2]: read_data = mon_status;
+      REG_MON_STUCK01[APB_ADDR_W-1:2]: read_data = stuck_low;
+      REG_MON_STUCK23[APB_ADDR_W-1:2]: read_data = stuck_high;
+      REG_MON_MISSING[APB_ADDR_W-1:2]: read_data = mon_bridge_missing_codes;
       default: read_data = APB_DATA_W'(ingress_bridge_over_range);
     endcase
+    if (word_addr >= REG_LOOP_STATE0[APB_ADDR_W-1:2] && loop_state_index < LOOP_STATE_INDEX_W'(COEFS)) begin
+      read_data = lms_bridge_coef_status[loop_state_index];
+    end
     if (store_target) read_data = store_current;
   end
 
@@ -200,13 +226,15 @@ module elb_reg_bridge
   always_comb begin
     bridge_store_valid         = 1'b0;
     bridge_ingress_clear_valid = 1'b0;
+    scrub_write                = 1'b0;
     respond                    = 1'b0;
     respond_error              = 1'b0;
     if (start) begin
       if (!sys_conv_write) begin
         respond = 1'b1;
       end else if (!store_target) begin
-        bridge_ingress_clear_valid = 1'b1;
+        bridge_ingress_clear_valid = word_addr == REG_OVR_CAPTURE[APB_ADDR_W-1:2];
+        scrub_write                = word_addr == REG_SCRUB_COUNT[APB_ADDR_W-1:2];
         respond                    = 1'b1;
       end else if (sys_conv_strobe == '0) begin
         respond = 1'b1;
@@ -221,9 +249,11 @@ module elb_reg_bridge
     end
   end
 
-  assign bridge_store_index        = store_index;
-  assign bridge_store_data         = merged;
+  assign bridge_store_index = store_index;
+  assign bridge_store_data = merged;
   assign bridge_ingress_clear_mask = sys_conv_wdata[SUBADCS-1:0] & {SUBADCS{sys_conv_strobe[0]}};
+  assign bridge_scrub_clear_corrections = scrub_write && sys_conv_wdata[0] && sys_conv_strobe[0];
+  assign bridge_scrub_clear_recoveries = scrub_write && sys_conv_wdata[16] && sys_conv_strobe[2];
 
   // Bridge control
   always_comb begin
@@ -284,9 +314,16 @@ module elb_reg_bridge
   // A new copy waits for the link to leave its reset state. By then the system side has
   // seen our reset and has stopped looking at any copy from before it.
   always_comb begin
-    status_now             = '0;
-    status_now.over_range  = ingress_bridge_over_range;
-    status_now.frame_state = align_bridge_frame_state;
+    status_now                 = '0;
+    status_now.missing         = mon_bridge_flags.missing != '0;
+    status_now.stuck           = mon_bridge_flags.stuck != '0;
+    status_now.fs4             = mon_bridge_flags.fs4;
+    status_now.over_range_rate = mon_bridge_flags.over_range;
+    status_now.dead            = mon_bridge_flags.dead;
+    status_now.gate            = mon_bridge_flags.gate;
+    status_now.loop_lock       = lms_bridge_loop_lock;
+    status_now.over_range      = ingress_bridge_over_range;
+    status_now.frame_state     = align_bridge_frame_state;
   end
   assign mailbox_load = mailbox_q.state == MAILBOX_IDLE && bridge_q.link != LINK_RESET
                      && !sys_seen.mailbox_ack;

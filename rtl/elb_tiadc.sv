@@ -74,35 +74,126 @@ module elb_tiadc
   );
 
   // Protected store
-  gain_t   [     SUBADCS-1:0]                   store_og_gain;
-  offset_t [     SUBADCS-1:0]                   store_og_offset;
-  skew_t   [     SUBADCS-1:0]                   store_og_skew;
-  logic    [ STORE_WORDS-1:0][STORE_DATA_W-1:0] store_bridge_word;
-  logic    [ BLOCK_LEN_W-1:0]                   store_align_block_len;
-  logic    [    BLOCKS_W-1:0]                   store_align_blocks;
-  logic                                         store_align_cfg_written;
-  logic                                         bridge_store_valid;
-  logic    [STORE_ADDR_W-1:0]                   bridge_store_index;
-  logic    [STORE_DATA_W-1:0]                   bridge_store_data;
-  logic                                         store_bridge_grant;
+  gain_t   [         SUBADCS-1:0]                                     store_og_gain;
+  offset_t [         SUBADCS-1:0]                                     store_og_offset;
+  skew_t   [         SUBADCS-1:0]                                     store_og_skew;
+  logic    [     STORE_WORDS-1:0][STORE_DATA_W-1:0]                   store_word;
+  logic    [     STORE_WORDS-1:0][             2:0][STORE_DATA_W-1:0] store_scrub_copies;
+  logic    [     BLOCK_LEN_W-1:0]                                     store_align_block_len;
+  logic    [        BLOCKS_W-1:0]                                     store_align_blocks;
+  logic                                                               store_align_cfg_written;
+  logic    [STORE_REQUESTERS-1:0]                                     requester_store_valid;
+  logic    [STORE_REQUESTERS-1:0][STORE_ADDR_W-1:0]                   requester_store_index;
+  logic    [STORE_REQUESTERS-1:0][STORE_DATA_W-1:0]                   requester_store_data;
+  logic    [STORE_REQUESTERS-1:0]                                     store_requester_grant;
+  logic                                                               store_write_valid;
+  logic    [    STORE_ADDR_W-1:0]                                     store_write_index;
+  // Read only by the testbench probe and the bound checkers
+  logic    [    STORE_DATA_W-1:0]                                     store_write_data;
+  logic    [                 1:0]                                     store_write_source;
+  logic                                                               bridge_store_valid;
+  logic    [    STORE_ADDR_W-1:0]                                     bridge_store_index;
+  logic    [    STORE_DATA_W-1:0]                                     bridge_store_data;
+  logic                                                               lms_store_valid;
+  logic    [    STORE_ADDR_W-1:0]                                     lms_store_index;
+  logic    [    STORE_DATA_W-1:0]                                     lms_store_data;
+  logic                                                               recovery_store_valid;
+  logic    [    STORE_ADDR_W-1:0]                                     recovery_store_index;
+  logic    [    STORE_DATA_W-1:0]                                     recovery_store_data;
+  logic                                                               scrub_store_valid;
+  logic    [    STORE_ADDR_W-1:0]                                     scrub_store_index;
+  logic    [    STORE_DATA_W-1:0]                                     scrub_store_data;
+
+  // Write port requesters in priority order
+  always_comb begin
+    requester_store_valid[REQ_RECOVERY] = recovery_store_valid;
+    requester_store_index[REQ_RECOVERY] = recovery_store_index;
+    requester_store_data[REQ_RECOVERY]  = recovery_store_data;
+    requester_store_valid[REQ_BRIDGE]   = bridge_store_valid;
+    requester_store_index[REQ_BRIDGE]   = bridge_store_index;
+    requester_store_data[REQ_BRIDGE]    = bridge_store_data;
+    requester_store_valid[REQ_LMS]      = lms_store_valid;
+    requester_store_index[REQ_LMS]      = lms_store_index;
+    requester_store_data[REQ_LMS]       = lms_store_data;
+    requester_store_valid[REQ_SCRUB]    = scrub_store_valid;
+    requester_store_index[REQ_SCRUB]    = scrub_store_index;
+    requester_store_data[REQ_SCRUB]     = scrub_store_data;
+  end
 
   elb_tmr_store #(
-      .VARIANT   (VARIANT),
-      .REQUESTERS(1)
+      .VARIANT(VARIANT)
   ) u_store (
       .clk                    (adc_clk),
       .rst_n                  (adc_rst_n_sync),
-      .requester_store_valid  (bridge_store_valid),
-      .requester_store_index  (bridge_store_index),
-      .requester_store_data   (bridge_store_data),
-      .store_requester_grant  (store_bridge_grant),
-      .store_word             (store_bridge_word),
+      .requester_store_valid  (requester_store_valid),
+      .requester_store_index  (requester_store_index),
+      .requester_store_data   (requester_store_data),
+      .store_requester_grant  (store_requester_grant),
+      .write_valid            (store_write_valid),
+      .write_index            (store_write_index),
+      .write_data             (store_write_data),
+      .write_source           (store_write_source),
+      .store_word             (store_word),
+      .store_copies           (store_scrub_copies),
       .store_gain             (store_og_gain),
       .store_offset           (store_og_offset),
       .store_skew             (store_og_skew),
       .store_block_len        (store_align_block_len),
       .store_blocks           (store_align_blocks),
       .store_frame_cfg_written(store_align_cfg_written)
+  );
+
+  // Scrubber
+  logic        bridge_scrub_clear_corrections;
+  logic        bridge_scrub_clear_recoveries;
+  logic [15:0] scrub_bridge_corrections;
+  logic [15:0] scrub_bridge_recoveries;
+  logic        scrub_bridge_tmr_event;
+
+  elb_scrubber #(
+      .VARIANT(VARIANT)
+  ) u_scrubber (
+      .clk                           (adc_clk),
+      .rst_n                         (adc_rst_n_sync),
+      .store_copies                  (store_scrub_copies),
+      .store_word                    (store_word),
+      .store_write_valid             (store_write_valid),
+      .store_write_index             (store_write_index),
+      .recovery_store_valid          (recovery_store_valid),
+      .recovery_store_index          (recovery_store_index),
+      .recovery_store_data           (recovery_store_data),
+      .store_recovery_grant          (store_requester_grant[REQ_RECOVERY]),
+      .scrub_store_valid             (scrub_store_valid),
+      .scrub_store_index             (scrub_store_index),
+      .scrub_store_data              (scrub_store_data),
+      .store_scrub_grant             (store_requester_grant[REQ_SCRUB]),
+      .bridge_scrub_clear_corrections(bridge_scrub_clear_corrections),
+      .bridge_scrub_clear_recoveries (bridge_scrub_clear_recoveries),
+      .scrub_corrections             (scrub_bridge_corrections),
+      .scrub_recoveries              (scrub_bridge_recoveries),
+      .scrub_tmr_event               (scrub_bridge_tmr_event)
+  );
+
+  // Health monitor
+  logic                                      mon_lms_gate;
+  mon_flags_t                                mon_bridge_flags;
+  logic       [   SUBADCS-1:0][SAMPLE_W-1:0] mon_bridge_stuck_bits;
+  logic       [   SUBADCS-1:0][         7:0] mon_bridge_missing_codes;
+  logic       [   LEAKY_W-1:0]               mon_bridge_leaky;
+  logic       [MON_EVENTS-1:0]               mon_bridge_events;
+
+  elb_health_mon u_health_mon (
+      .clk                 (adc_clk),
+      .rst_n               (adc_rst_n_sync),
+      .ingress_mon_beat_s1 (ingress_og_beat_s1),
+      .ingress_mon_flags_s1(ingress_og_flags_s1),
+      .store_mon_word      (store_word),
+      .mon_lms_gate        (mon_lms_gate),
+      .mon_flags           (mon_bridge_flags),
+      .mon_stuck_bits      (mon_bridge_stuck_bits),
+      .mon_missing_codes   (mon_bridge_missing_codes),
+      .mon_leaky           (mon_bridge_leaky),
+      .mon_events          (mon_bridge_events)
   );
 
   // Gain and offset
@@ -190,6 +281,31 @@ module elb_tiadc
       .frame_state           (align_bridge_frame_state),
       .frame_alarm_event     (align_bridge_frame_event),
       .frame_status          (align_bridge_frame_status)
+  );
+
+  // Estimator
+  coef_status_t [     COEFS-1:0] lms_bridge_coef_status;
+  logic         [LOOP_TYPES-1:0] lms_bridge_loop_lock;
+  logic                          lms_bridge_runaway_event;
+
+  elb_lms #(
+      .VARIANT(VARIANT)
+  ) u_lms (
+      .clk              (adc_clk),
+      .rst_n            (adc_rst_n_sync),
+      .corr_lms_beat    (corr_fifo_beat),
+      .corr_lms_flags   (corr_align_flags),
+      .mon_lms_gate     (mon_lms_gate),
+      .store_lms_word   (store_word),
+      .lms_store_valid  (lms_store_valid),
+      .lms_store_index  (lms_store_index),
+      .lms_store_data   (lms_store_data),
+      .store_lms_grant  (store_requester_grant[REQ_LMS]),
+      .store_write_valid(store_write_valid),
+      .store_write_index(store_write_index),
+      .lms_coef_status  (lms_bridge_coef_status),
+      .lms_loop_lock    (lms_bridge_loop_lock),
+      .lms_runaway_event(lms_bridge_runaway_event)
   );
 
   // FIFO write side
@@ -301,41 +417,58 @@ module elb_tiadc
     conv_bridge_event[EVENT_OVERFLOW]   = fifo_bridge_overflow_event;
     conv_bridge_event[EVENT_FRAME]      = align_bridge_frame_event;
     conv_bridge_event[EVENT_OVER_RANGE] = ingress_bridge_over_range_event;
+    conv_bridge_event[EVENT_DEAD]       = mon_bridge_events[MON_EVENT_DEAD];
+    conv_bridge_event[EVENT_OVR_RATE]   = mon_bridge_events[MON_EVENT_OVR_RATE];
+    conv_bridge_event[EVENT_FS4]        = mon_bridge_events[MON_EVENT_FS4];
+    conv_bridge_event[EVENT_STUCK]      = mon_bridge_events[MON_EVENT_STUCK];
+    conv_bridge_event[EVENT_MISSING]    = mon_bridge_events[MON_EVENT_MISSING];
+    conv_bridge_event[EVENT_RUNAWAY]    = lms_bridge_runaway_event;
+    conv_bridge_event[EVENT_TMR]        = scrub_bridge_tmr_event;
   end
 
   elb_reg_bridge u_reg_bridge (
-      .clk                       (adc_clk),
-      .rst_n                     (adc_rst_n_sync),
-      .sys_conv_request          (sys_conv_request),
-      .sys_conv_tag              (sys_conv_tag),
-      .sys_conv_write            (sys_conv_write),
-      .sys_conv_addr             (sys_conv_addr),
-      .sys_conv_wdata            (sys_conv_wdata),
-      .sys_conv_strobe           (sys_conv_strobe),
-      .sys_conv_link_request     (sys_conv_link_request),
-      .conv_sys_ack              (conv_sys_ack),
-      .conv_sys_ack_tag          (conv_sys_ack_tag),
-      .conv_sys_rdata            (conv_sys_rdata),
-      .conv_sys_error            (conv_sys_error),
-      .conv_sys_link_ack         (conv_sys_link_ack),
-      .conv_sys_down             (conv_sys_down),
-      .conv_sys_mailbox_request  (conv_sys_mailbox_request),
-      .conv_sys_mailbox_status   (conv_sys_mailbox_status),
-      .conv_sys_mailbox_toggle   (conv_sys_mailbox_toggle),
-      .conv_sys_mailbox_fresh    (conv_sys_mailbox_fresh),
-      .sys_conv_mailbox_ack      (sys_conv_mailbox_ack),
-      .store_bridge_word         (store_bridge_word),
-      .bridge_store_valid        (bridge_store_valid),
-      .bridge_store_index        (bridge_store_index),
-      .bridge_store_data         (bridge_store_data),
-      .store_bridge_grant        (store_bridge_grant),
-      .ingress_bridge_over_range (ingress_bridge_over_range),
-      .bridge_ingress_clear_valid(bridge_ingress_clear_valid),
-      .bridge_ingress_clear_mask (bridge_ingress_clear_mask),
-      .align_bridge_frame_state  (align_bridge_frame_state),
-      .align_bridge_frame_status (align_bridge_frame_status),
-      .fifo_bridge_drop_count    ({16'd0, fifo_bridge_drop_count}),
-      .conv_bridge_event         (conv_bridge_event)
+      .clk                           (adc_clk),
+      .rst_n                         (adc_rst_n_sync),
+      .sys_conv_request              (sys_conv_request),
+      .sys_conv_tag                  (sys_conv_tag),
+      .sys_conv_write                (sys_conv_write),
+      .sys_conv_addr                 (sys_conv_addr),
+      .sys_conv_wdata                (sys_conv_wdata),
+      .sys_conv_strobe               (sys_conv_strobe),
+      .sys_conv_link_request         (sys_conv_link_request),
+      .conv_sys_ack                  (conv_sys_ack),
+      .conv_sys_ack_tag              (conv_sys_ack_tag),
+      .conv_sys_rdata                (conv_sys_rdata),
+      .conv_sys_error                (conv_sys_error),
+      .conv_sys_link_ack             (conv_sys_link_ack),
+      .conv_sys_down                 (conv_sys_down),
+      .conv_sys_mailbox_request      (conv_sys_mailbox_request),
+      .conv_sys_mailbox_status       (conv_sys_mailbox_status),
+      .conv_sys_mailbox_toggle       (conv_sys_mailbox_toggle),
+      .conv_sys_mailbox_fresh        (conv_sys_mailbox_fresh),
+      .sys_conv_mailbox_ack          (sys_conv_mailbox_ack),
+      .store_bridge_word             (store_word),
+      .bridge_store_valid            (bridge_store_valid),
+      .bridge_store_index            (bridge_store_index),
+      .bridge_store_data             (bridge_store_data),
+      .store_bridge_grant            (store_requester_grant[REQ_BRIDGE]),
+      .ingress_bridge_over_range     (ingress_bridge_over_range),
+      .bridge_ingress_clear_valid    (bridge_ingress_clear_valid),
+      .bridge_ingress_clear_mask     (bridge_ingress_clear_mask),
+      .align_bridge_frame_state      (align_bridge_frame_state),
+      .align_bridge_frame_status     (align_bridge_frame_status),
+      .fifo_bridge_drop_count        ({16'd0, fifo_bridge_drop_count}),
+      .scrub_bridge_corrections      (scrub_bridge_corrections),
+      .scrub_bridge_recoveries       (scrub_bridge_recoveries),
+      .bridge_scrub_clear_corrections(bridge_scrub_clear_corrections),
+      .bridge_scrub_clear_recoveries (bridge_scrub_clear_recoveries),
+      .lms_bridge_coef_status        (lms_bridge_coef_status),
+      .lms_bridge_loop_lock          (lms_bridge_loop_lock),
+      .mon_bridge_flags              (mon_bridge_flags),
+      .mon_bridge_stuck_bits         (mon_bridge_stuck_bits),
+      .mon_bridge_missing_codes      (mon_bridge_missing_codes),
+      .mon_bridge_leaky              (mon_bridge_leaky),
+      .conv_bridge_event             (conv_bridge_event)
   );
 
   // APB slave, alarms and status

@@ -9,9 +9,17 @@ rtl/checkers/elb_fifo_chk.sv
 rtl/checkers/elb_frame_align_chk.sv
 rtl/checkers/elb_reg_bridge_chk.sv
 rtl/checkers/elb_tmr_store_chk.sv
+rtl/checkers/elb_scrubber_chk.sv
+rtl/checkers/elb_health_mon_chk.sv
+rtl/checkers/elb_lms_vote_chk.sv
+rtl/checkers/elb_lms_step_chk.sv
 rtl/checkers/elb_control_bind.sv
 rtl/checkers/elb_fifo_bind.sv
 rtl/checkers/elb_frame_align_bind.sv
+rtl/checkers/elb_scrubber_bind.sv
+rtl/checkers/elb_health_mon_bind.sv
+rtl/checkers/elb_lms_vote_bind.sv
+rtl/checkers/elb_lms_bind.sv
 +incdir+dv/tb
 dv/tb/elb_tb_pkg.sv
 dv/tb/tb_elb_tiadc.sv

@@ -16,3 +16,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/elb_apb_regs.sv" -match "*apb_pprot*"
 // over-range flags at that stage are for the estimator's gate, which this release does not have.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/elb_tiadc.sv" -match "*corr_fifo_coef*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/elb_tiadc.sv" -match "*corr_align_flags*"
+
+// The granted store write's data and writer are read only by the testbench probe and the bound
+// checkers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/elb_tiadc.sv" -match "*store_write_data*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/elb_tiadc.sv" -match "*store_write_source*"
