@@ -153,11 +153,84 @@ matching tag. A link state machine on both ends repeats the reset handshake
 after a reset of either side before any access is allowed.
 
 The store (``elb_tmr_store``) has one write port behind a fixed-priority
-arbiter whose requesters are an array in priority order. In this release the
-bridge is the only requester.
+arbiter whose requesters are an array in priority order: the scrubber's
+recovery, the bridge, the estimator and the scrubber's rewrite.
 
 The mailbox copies the converter status and one toggle per event type to the
 system side. Each event sets a pending bit, and a toggle flips at most once
 per acknowledged copy, so events close together are never lost. The system
 side raises a sticky alarm for each toggle that changed between two complete
 copies, and the first copy after a reset only loads the toggles.
+
+Estimator
+---------
+
+The estimator (``elb_lms``) sits beside the FIFO write side and looks at the
+same corrected beat, so it sees every beat whether or not the FIFO takes it.
+It has two parts with a narrow interface between them.
+
+The vote unit (``elb_lms_vote``) holds one beat back, because the skew
+decision of sub-converter 3 in the last group needs lane 0 of the next beat.
+It turns each beat into ten small decisions (four offsets, three gains and
+three skews), registers them, and adds them into one window sum per
+decision on the next edge. Gating is done per loop type at that point, with
+the monitor gate, the loop enables and holds and the beat's over-range flags
+sampled when the beat left the datapath. When a type's 256th counted beat
+goes in, the unit latches the signs of that type's sums and tells the step
+engine.
+
+The step engine (``elb_lms_step``) then walks the coefficients of the types
+that closed, one slot at a time, through the store's single write port. A
+slot reads the voted word, adds or subtracts the step, clamps, and requests
+the write in the same cycle, so nothing else can land between the read and
+the write. The step size, the clamp bounds and the direction are prepared a
+cycle ahead so that the read-to-request path is an adder and a compare. If the
+bridge wins the port on the same word the step is dropped, and on another word
+the slot simply tries again. Each coefficient has a small state machine
+(alternation run, clamp run, balance block and gear) that is updated by its
+own slots only. Lock, the gear shift and runaway all come out of that state.
+
+While a sequence runs, and for DP + 2 beats after its last slot, the vote
+unit counts nothing. Those beats were corrected, or at least entered the
+correction, with a set that the sequence was still changing, and a window
+that mixed them would vote partly on stale coefficients. With GOS this costs
+about 24 beats after every 256, which the loop model takes into account.
+
+Health monitor
+--------------
+
+The monitor (``elb_health_mon``) taps the ingress register, so it sees the
+raw samples one cycle after the port. Per beat it reduces the 16 lanes to
+four level sums, the fs/4 terms I and Q, and an over-range flag in a short
+adder tree, then accumulates them over the short window. At the end of a
+window the compares are registered and the gate, the condition flags and the
+alarm events change together on one edge, three edges after the window's
+last beat. There is no divide anywhere: the window lengths are powers of two,
+so the dead-input threshold is shifted, and the fs/4 test compares
+256 (|I| + |Q|) against r A.
+
+The leaky over-range counter runs beat by beat, outside the windows. It makes
+the over-range condition sticky while clipping keeps coming back, which the
+fixed windows alone would miss for bursts of 100 beats in every 1,500.
+
+The long-window monitor (``elb_code_mon``) keeps, per sub-converter, a
+seen-zero and seen-one mask of the 12 bits and a histogram of the three LSBs,
+and compares them when the long window ends. Its flags only raise alarms and
+status.
+
+Scrubber
+--------
+
+Store words are ``elb_tmr_word`` instances: three copies that hold their
+value until a granted write lands in all three. We deliberately do not reload
+them from the vote every clock, unlike the control registers, because the
+scrubber would then never see a disagreement to count, and a word hit in all
+three copies in one cycle would quietly read a vote that is none of them.
+
+The scrubber (``elb_scrubber``) reads the three copies of one word per cycle
+through a registered mux, compares them on the next cycle, and then either
+does nothing, requests a rewrite of the vote at the lowest priority, or
+requests a recovery at the highest. A rewrite is only counted when it is
+granted, and it is cancelled when any granted write hit the same word after
+its copies were read, so a scrub can never put back a stale value. With 33
+words a pass takes 33 cycles, well inside the 256-cycle target.

@@ -152,3 +152,134 @@ Second review
      - Snapshot writes are range-checked like coefficients, and values
        restored from a snapshot are clamped.
      - ``regs_clamps``. The restore clamp waits for the estimator.
+
+Loop units review
+-----------------
+
+The specification of the estimator, the health monitor and the scrubber was
+given, with the requirements only, to a reviewer who had no part in it, before
+the units were integrated. The designers of the units reported a few more
+cases while building them. The rows below are the faults found and what was
+done about each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - Near convergence a window's decision moves the right way with a
+       probability of only 0.55 at 1% gain error, so the balance block passes
+       almost as often at 1% as at 0% and a loop can declare lock, and gear
+       down, well before it has converged. Sixteen alternating steps in a row
+       practically never happen.
+     - high
+     - Lock means "in the noise band of the current step", not a bound on
+       the error. The gear shift is what makes the residual error small, and
+       the spur target is measured after 2^26 samples. The defaults of
+       ``LOCK_CFG``, ``LOOP_ACQ`` and ``LOOP_TRACK`` were set from the NumPy
+       loop model.
+     - ``dv/model/loop_model.py``, ``perf_converge``, ``perf_spur``
+   * - LR-2
+     - With every sub-converter offset above 16 LSB, a removed input still
+       reads a level above the dead-input threshold, the gate falls and the
+       loops step on noise.
+     - high
+     - The monitor works on samples less the voted offset of their
+       sub-converter.
+     - ``mon_dead_input`` and the dead-input robustness case
+   * - LR-3
+     - A lone fs/4 tone under a common offset of 40 LSB reads a ratio under
+       the threshold, so the offset loop learns the tone.
+     - high
+     - The same offset removal gives a ratio of 1 again.
+     - ``mon_fs4_tone`` and the fs/4 robustness case
+   * - LR-4
+     - Unknown offsets of ±48 LSB look like an fs/4 tone. Below about -9 dBFS
+       the gate never falls and the offset loop never learns them.
+     - medium
+     - Stated in the specification: software loads starting offsets before
+       it enables the loops when the signal is that small.
+     - None. A limit of the method, documented.
+   * - LR-5
+     - A loop disabled in the middle of a step sequence still has its later
+       slots stepped, and a coefficient written by software after the
+       disable can be moved once more.
+     - medium
+     - A slot whose loop type is disabled or held in the slot's cycle does
+       nothing.
+     - ``lms_hold_disable``
+   * - LR-6
+     - Copies v, v^1 and v^2 are "all different" but the vote is v, and the
+       specification defined the three-way case two ways.
+     - medium
+     - One definition: no two of the three copies are equal, as the
+       requirements word it.
+     - ``scrub_three_way``
+   * - LR-7
+     - With a 16-beat window and the default count of 3, over-range on 1 beat
+       in 8 never trips the rate condition.
+     - medium
+     - The rate condition also holds while the leaky counter is at 240 or
+       more, which it reaches only above 1 in 16.
+     - ``mon_over_range``
+   * - LR-8
+     - The long-window field is four bits but allowed 16.
+     - low
+     - The range is 8 to 15.
+     - ``regs_rw_random``, ``regs_clamps``
+   * - LR-9
+     - ``LOCK_CFG`` accepted a drop bound at or above N_lock, which never
+       drops.
+     - low
+     - B ≤ drop bound < N_lock is checked on write. An odd N_lock with B = 0
+       and a count above the window length are documented.
+     - ``regs_clamps``
+   * - LR-10
+     - In GOS the beat after the last step write still reads old values
+       through the differentiator, so settling was one beat short.
+     - low
+     - Settling is DP + 3 beats in GOS.
+     - every estimator test compares each step with the model
+   * - LR-11
+     - A recovery read before an APB write of the same word overwrites the
+       new value.
+     - low
+     - A recovery is cancelled, like a rewrite, when the word was written on
+       the edge that read it. An APB write that meets a recovery lands on
+       the next edge.
+     - ``scrub_collisions``
+   * - LR-12
+     - A coefficient and its snapshot both hit three ways: the recovery
+       restores a corrupted snapshot, limited to range. A step can also read
+       a three-way word before the scrubber visits it.
+     - low
+     - Not fixed. It takes upsets in at least four copies, or in two copies
+       within one scrub pass. Listed as a known issue.
+     - None
+   * - LR-13
+     - A snapshot that waits for the port can copy a value that software
+       wrote in the meantime, even one at a bound.
+     - low
+     - Not fixed. The snapshot copies the coefficient as it stands when it
+       is written, and the case needs an APB write in the one or two cycles
+       between a step and its snapshot. Listed as a known issue.
+     - None
+   * - LR-14
+     - The step size and the common-mode direction do not fit in the slot's
+       cycle at the slow corner.
+     - medium
+     - Both are prepared a cycle ahead, and the specification says that they
+       come from the cycle before the slot.
+     - ``make synth``
+   * - LR-15
+     - The product r A of the fs/4 test misses the clock by 1.6 ns at the
+       slow corner.
+     - medium
+     - The product is split over two edges and the short window is
+       evaluated on edge b + 4.
+     - ``make synth``

@@ -463,7 +463,7 @@ at one ``adc_clk`` edge in the same interval.
      - RW
      - 0x100C0420
      - bits 7:0 balance block N_lock (2 to 255), bits 15:8 balance bound B,
-       bits 23:16 drop bound (B to 255), bits 31:24 alternation count
+       bits 23:16 drop bound (B to N_lock - 1), bits 31:24 alternation count
        (2 to 255)
    * - 0x174
      - ``RUNAWAY_CFG``
@@ -476,7 +476,7 @@ at one ``adc_clk`` edge in the same interval.
      - RW
      - 0x00080C06
      - bits 3:0 log2 of the short window (4 to 8), bits 11:8 log2 of the
-       long window (8 to 16), bits 23:16 clean windows of hold-off (1 to 255)
+       long window (8 to 15), bits 23:16 clean windows of hold-off (1 to 255)
    * - 0x17C
      - ``MON_LEVEL``
      - RW
@@ -495,7 +495,8 @@ at one ``adc_clk`` edge in the same interval.
      - W1C
      - 0
      - bit k set when a sample of sub-converter k was over range since the
-       bit was last cleared
+       bit was last cleared. A new over-range and a clear on the same edge
+       leave the bit set
    * - 0x204
      - ``FRAME_STATUS``
      - RO
@@ -515,7 +516,8 @@ at one ``adc_clk`` edge in the same interval.
      - bits 15:0 two-to-one corrections, bits 31:16 three-way recoveries,
        each saturating at 65535. A write with bit 0 set (byte strobe 0)
        clears the corrections, and one with bit 16 set (byte strobe 2) the
-       recoveries. Other written values change nothing
+       recoveries. Other written values change nothing. A clear and a count
+       on the same edge leave the count at zero
    * - 0x210
      - ``LOOP_SUMMARY``
      - RO
@@ -560,9 +562,11 @@ cycle, and the merged value is then checked. Coefficient and snapshot values
 are checked against the clamps in `Number formats`_: gain as an unsigned
 32-bit number, offset and skew as signed 32-bit numbers. ``FRAME_CFG`` needs
 1 ≤ L ≤ 32 and M ≥ 1. The loop and monitor words need every field inside
-the range given in its row. Bits that a row says are ignored are stored as 0
-and read 0, whatever was written. ``LOCK_CFG`` also needs B ≤ drop bound,
-and a B of 0 is legal. The reset value of ``LOOP_STATE[c]`` shows exponent 12
+the range given in its row. Bits that a row does not name as a field are
+ignored: they are stored as 0 and read 0, whatever was written. ``LOCK_CFG`` also needs B ≤ drop bound < N_lock, and a B of 0 is legal.
+Note that with an odd N_lock and B = 0 no block can pass. A ``MON_OVR`` count
+above the short window's length never trips by itself, and the leaky level
+still does. The reset value of ``LOOP_STATE[c]`` shows exponent 12
 because ``LOOP_ACQ`` resets to 12.
 
 The access returns ``pslverr`` with no change anywhere in these cases:
@@ -582,8 +586,9 @@ Note that a ``FRAME_CFG`` write restarts frame alignment as described under
 
 Four writers share the store's single write port, in this priority order:
 three-way recovery by the scrubber, APB writes through the register bridge,
-estimator steps, and scrub rewrites. A write that loses to another write of
-the same word on the same edge is dropped. An estimator write that loses to a
+estimator steps, and scrub rewrites. An APB write that loses to a recovery
+is made on the next edge, so it lands after the recovery. An estimator write
+that loses to a write of the same word is dropped, and one that loses to a
 write of another word is made on a later edge, as described under
 `Estimator`_. A scrub rewrite that loses is dropped.
 
@@ -674,7 +679,9 @@ Status word
      - 0
 
 The frame lock, loop, monitor and over-range fields come from the latest status copy, so
-they lag the converter domain by a few cycles of each clock. While the
+they lag the converter domain by a few cycles of each clock. Until the first
+copy after a system reset arrives they read 0, which shows the gate down
+although it starts up. While the
 converter domain is in reset they keep the last copy received.
 
 Resets
@@ -856,12 +863,16 @@ Step sequence
 When one or more windows close on edge C, the estimator runs a step sequence
 of one slot per coefficient of the loop types that closed, in the order
 offsets 0..3, gains 0..3, skews 0..3. A slot takes one cycle, two when it
-also writes a snapshot, and more when it waits for the write port. Slot
-writes land on the edges after C, the first on edge C + 1 at the earliest.
+also writes a snapshot, and more when it waits for the write port. The
+close is registered first, so the first slot runs in the cycle after edge
+C + 1 and its write lands on edge C + 2 at the earliest.
 Let W be the edge on which the last slot of the sequence ends, whether or not
 that slot wrote. Every beat whose decisions would enter on an edge in
-(C, W + DP + 2] is settling, so the next window counts only beats that were
-corrected with every coefficient of the sequence in place.
+(C, W + S] is settling, with S = DP + 3 = 13 in GOS and S = DP + 2 = 7 in GO.
+The next window therefore counts only beats that were corrected with every
+coefficient of the sequence in place. GOS needs the extra beat because the
+differentiator of the beat sampled on edge W + 1 still reaches back into the
+beat sampled on edge W.
 
 A slot of coefficient c does, in one cycle, a read of the voted coefficient,
 a step, a clamp and a write of all three copies through the store's write
@@ -870,12 +881,14 @@ port:
 * direction: for a decision-driven coefficient, the sign of its window sum
   mapped as in the table above. For g_0 it is the opposite sign of
   Σ_k (g_k - 1048576) over k = 0..3, and for s_0 the opposite sign of
-  Σ_k s_k, both from the voted words in the slot's cycle. A zero gives no
+  Σ_k s_k, both from the voted words as they stood in the cycle before the
+  slot's cycle (the sum is registered for timing). A zero gives no
   step: the slot writes nothing and changes no state, and still takes its
   cycle.
 * step: 2^(20-n) in the coefficient's raw unit, where n is the exponent in
-  use (below). This is 2^-n of relative gain, 2^-n of full scale (2^11 LSB)
-  of offset, and 2^-n Ts of skew.
+  use (below) as it stood in the cycle before the slot's cycle, because the
+  step size is prepared a cycle ahead. This is 2^-n of relative gain, 2^-n
+  of full scale (2^11 LSB) of offset, and 2^-n Ts of skew.
 * clamp: the stepped value is limited to the coefficient's range in
   `Number formats`_. A step whose result equals either bound of the range is
   a clamped step.
@@ -883,6 +896,9 @@ port:
   reach ``RUNAWAY_CFG``, the slot writes the voted snapshot of c, limited to
   the coefficient's range, instead of the stepped value, raises the runaway
   alarm and returns the state of c to its reset state.
+* idle: a slot whose loop type is disabled or held in the slot's cycle (the
+  voted ``LOOP_CTRL`` of that cycle) writes nothing, changes no state and
+  ends. The same holds for a snapshot cycle.
 * arbitration: if a higher-priority writer wins the port in the slot's cycle
   and writes the same word, the step is dropped and the slot ends with no
   state change. If it writes another word, the slot waits and tries again on
@@ -906,18 +922,26 @@ after arbitration, not a runaway) updates the state in this order:
    the previous step's, and otherwise rises by one. The clamp run rises by one
    on a clamped step and goes to 0 otherwise. Both saturate at 255.
 2. The block's step count rises by one and its net movement by +1 or -1.
-   When the step count reaches N_lock, the block ends: it passes when
+   When the step count reaches or passes N_lock (which can happen when
+   N_lock is lowered mid-block), the block ends: it passes when
    |net| ≤ B and is excessive when |net| > drop bound, and then both restart
    at zero.
-3. In ACQUIRE, the coefficient locks when the alternation run reaches the
-   alternation count or when a block ends and passes. On lock the gear and
+3. In ACQUIRE, the coefficient locks when the alternation run reaches or
+   passes the alternation count or when a block ends and passes. On lock the gear and
    the block restart at zero, and a snapshot is due.
 4. In LOCKED, a block that passes raises the gear by one while a + gear < t,
    and a snapshot is due. An excessive block returns the state to ACQUIRE
    with the gear and the alternation run at zero.
 
-A snapshot is never taken of a clamped step's result, so a snapshot is
-never due on a step that ends at a bound. Snapshot words change only by
+Steps 3 and 4 look at the state before the step, so a block that locks a
+coefficient does not also raise its gear. Configuration written mid-block
+applies from the next step. A snapshot is never taken of a clamped step's
+result, so a snapshot is never due on a step that ends at a bound, though
+the coefficient still locks on such a step. The clamp run is compared with
+``RUNAWAY_CFG`` as "reaches or passes" too. When a
+clear of the loop type (a beat entering while it is disabled) and a step of
+one of its coefficients fall on the same edge, the state returns to reset and
+the coefficient write still lands. Snapshot words change only by
 these snapshots, APB writes and three-way recovery.
 
 A loop type is locked when it is enabled and all four of its coefficients
@@ -934,33 +958,51 @@ in short windows of 2^w beats (``MON_CFG``, 64 by default) and long windows
 of 2^l beats (4,096 by default). It never stalls the datapath. After a
 converter reset the first short and long windows start with the beat sampled
 on the third rising edge of ``adc_clk`` after ``adc_rst_n`` rises, and then
-follow one another without gaps. Each window latches its length when it
-starts. The thresholds are read when the window is evaluated.
+follow one another without gaps. A window's length is the ``MON_CFG``
+value in force in the cycle before its first beat is sampled, so a write
+that lands on the edge that samples the first beat applies from the next
+window. The leaky counter's limit is read when it takes a beat, one edge
+after the beat is sampled.
 
 Short window
 ~~~~~~~~~~~~
 
-Over a short window the monitor sums, per sub-converter k, the level
-A_k = Σ|x| of its samples (|-2048| = 2048). It also forms I = Σ(x_0 - x_2)
-and Q = Σ(x_1 - x_3) over every group of every beat, with x_k the group's
+The monitor works on offset-free samples x' = x - (o_k >>> 9), the raw sample
+less the voted offset of its sub-converter in whole LSB, rounded down, with
+o_k as it stands in the cycle after the beat is sampled. This keeps a common
+offset from hiding a dead input or diluting an fs/4 tone once the offsets are
+known. Over a short window the monitor sums, per sub-converter k, the level
+A_k = Σ|x'| of its samples. It also forms I = Σ(x'_0 - x'_2) and
+Q = Σ(x'_1 - x'_3) over every group of every beat, with x'_k the group's
 sample of sub-converter k, and A = A_0 + A_1 + A_2 + A_3. It counts R, the
 beats with any over-range bit set. A leaky counter, which is not reset by
 windows, gains 15 for each beat with any over-range bit and loses 1 for each
 other beat, within 0 and the limit in ``MON_OVR``.
 
 For the beat sampled on edge b that ends a short window, the window is
-evaluated on edge b + 3, with the leaky counter after beat b:
+evaluated on edge b + 4, with the leaky counter after beat b. D, the count
+and r are read in the cycle before edge b + 3, when the compares are
+prepared, and the hold-off in the cycle before edge b + 4. The conditions
+are:
 
-* dead input: A_k < D · 2^(w+2) for any k, with D the level in ``MON_LEVEL``;
-* over-range rate: R ≥ the count in ``MON_OVR``, or the over-range rate
-  condition of the previous window held and the leaky counter is not zero;
+* dead input: A_k < D · 2^(w+2) for any k, with D the level in ``MON_LEVEL``
+  and w the window's own length;
+* over-range rate: R ≥ the count in ``MON_OVR``, or the leaky counter is at
+  least 240, or the over-range rate condition of the previous window held and
+  the leaky counter is not zero. The leaky counter only climbs while
+  over-range beats come more often than 1 in 16, so the level of 240 catches
+  such a rate whatever the window length and count;
 * fs/4 tone: 256 · (|I| + |Q|) > r · A, with r the ratio in ``MON_LEVEL``.
 
 A lone tone at exactly fs/4 gives a ratio (|I| + |Q|) / A of 1, while a
-wideband multitone gives a small one. A window that meets any condition is
+wideband multitone gives a small one. Offsets that are not yet known look
+like an fs/4 tone: a pattern of ±48 LSB on a -6 dBFS multitone reads about
+87/256, under the default threshold of 128/256, but below about -9 dBFS the
+pattern alone keeps the gate up. Software should then load starting offsets
+before it enables the loops. A window that meets any condition is
 bad. On a bad window the gate rises (or stays up) and the clean count goes to
 zero. On a clean window with the gate up the clean count rises by one, and
-when it reaches the hold-off in ``MON_CFG`` the gate falls and the count goes
+when it reaches or passes the hold-off in ``MON_CFG`` the gate falls and the count goes
 to zero. The gate is up after reset, so it first falls after the hold-off of
 clean windows. The gate and the conditions change only on evaluation edges.
 Each condition that holds raises its alarm event on its evaluation edge, and
@@ -985,23 +1027,27 @@ Scrubber
 Every store word (coefficients, snapshots and configuration) has three
 copies that change only on a granted write, which lands in all three on one
 edge. Consumers see the bitwise majority vote. The scrubber visits the words
-one per cycle in index order, 0 to 32 and again, and covers every word within
-256 ``adc_clk`` cycles. For the word it visits it reads the three copies and,
-two cycles later at the latest, acts:
+one per cycle in index order, 0 to 32 and again (the indices of the store
+words are their register offsets from 0x100 divided by 4), and covers every
+word within 256 ``adc_clk`` cycles. It reads the three copies of a word on
+one edge, compares them in the next cycle and makes its write, if any, on the
+edge after that:
 
 * all three copies agree: nothing;
 * two agree and the third differs: the voted value is written back into all
   three copies as a scrub rewrite, and the correction count in
   ``SCRUB_COUNT`` rises by one when the rewrite lands;
-* all three differ (for some bit positions each copy is outvoted, so the
-  vote equals none of the copies): a three-way recovery writes a coefficient
-  from its snapshot's vote, limited to the coefficient's range, and a
-  snapshot or configuration word to its reset value. The recovery count rises
-  by one and the TMR alarm is raised.
+* no two of the three copies are equal, which takes upsets in at least two
+  copies: a three-way recovery writes a coefficient from its snapshot's vote
+  in the cycle of the recovery write, limited to the coefficient's range, and
+  a snapshot or configuration word to its reset value. The recovery count
+  rises by one and the TMR alarm is raised.
 
-A scrub rewrite is cancelled, and the word is visited again on the next pass,
-when it loses the write port or when the word was written by anyone else
-after the scrubber read its copies. So a scrub never writes back a stale
+A scrub rewrite or a recovery is cancelled, and the word is visited again on
+the next pass, when the word was written by anyone else on the edge on which
+the scrubber read its copies. A scrub rewrite is also cancelled when it loses
+the write port. A recovery always wins the port, and an APB write that meets
+it waits one edge and lands after it. So a scrub never writes back a stale
 value. In GO the skew and skew snapshot words do not exist and their visits
 do nothing.
 
@@ -1022,3 +1068,10 @@ Rules shared by the loop units
   whose copies ``u_copy_a``, ``u_copy_b`` and ``u_copy_c`` hold ``value_q``
   at the word's stored width (the bits a read can show, from bit 0 up, with
   a signed word's sign bit at the top).
+* The monitor gate can be watched at ``u_tiadc.u_health_mon.mon_lms_gate``
+  and its events at ``u_tiadc.u_health_mon.mon_events`` (one-cycle pulses in
+  the cycle after the evaluation edge, bit 0 dead input, 1 over-range rate,
+  2 fs/4, 3 stuck bit, 4 missing code).
+* The estimator's per-beat decisions and the held output beat are data
+  registers with a single copy, like the sample datapath. An upset there can
+  change one beat's decisions.
