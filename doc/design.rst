@@ -200,14 +200,17 @@ Health monitor
 --------------
 
 The monitor (``elb_health_mon``) taps the ingress register, so it sees the
-raw samples one cycle after the port. Per beat it reduces the 16 lanes to
-four level sums, the fs/4 terms I and Q, and an over-range flag in a short
-adder tree, then accumulates them over the short window. At the end of a
-window the compares are registered and the gate, the condition flags and the
-alarm events change together on one edge, three edges after the window's
-last beat. There is no divide anywhere: the window lengths are powers of two,
-so the dead-input threshold is shifted, and the fs/4 test compares
-256 (|I| + |Q|) against r A.
+raw samples one cycle after the port. It first registers them with the voted
+offset of each sub-converter removed (in whole LSB), which keeps a common
+offset from hiding a dead input or diluting an fs/4 tone. Per beat it then
+reduces the 16 lanes to four level sums, the fs/4 terms I and Q, and an
+over-range flag in a short adder tree, and accumulates them over the short
+window. At the end of a window the compares are prepared on one edge and the
+gate, the condition flags and the alarm events change together on the next,
+five edges after the window's last beat was sampled. There is no divide
+anywhere: the window lengths are powers of two, so the dead-input threshold
+is shifted, and the fs/4 test compares 256 (|I| + |Q|) against r A, with the
+product formed in two halves of r over the two edges.
 
 The leaky over-range counter runs beat by beat, outside the windows. It makes
 the over-range condition sticky while clipping keeps coming back, which the

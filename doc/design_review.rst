@@ -277,9 +277,11 @@ done about each.
        come from the cycle before the slot.
      - ``make synth``
    * - LR-15
-     - The product r A of the fs/4 test misses the clock by 1.6 ns at the
-       slow corner.
+     - The product r A of the fs/4 test, and the offset removal in front of
+       the beat reduction, miss the clock by up to 1.6 ns at the slow
+       corner.
      - medium
-     - The product is split over two edges and the short window is
-       evaluated on edge b + 4.
+     - The product is split over two edges, the offset-free samples get a
+       register of their own, and the short window is evaluated on edge
+       b + 5.
      - ``make synth``

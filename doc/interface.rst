@@ -958,11 +958,11 @@ in short windows of 2^w beats (``MON_CFG``, 64 by default) and long windows
 of 2^l beats (4,096 by default). It never stalls the datapath. After a
 converter reset the first short and long windows start with the beat sampled
 on the third rising edge of ``adc_clk`` after ``adc_rst_n`` rises, and then
-follow one another without gaps. A window's length is the ``MON_CFG``
-value in force in the cycle before its first beat is sampled, so a write
-that lands on the edge that samples the first beat applies from the next
-window. The leaky counter's limit is read when it takes a beat, one edge
-after the beat is sampled.
+follow one another without gaps. A short window's length is the
+``MON_CFG`` value in force in the cycle after its first beat is sampled, and
+a long window's the value in the cycle before its first beat is sampled. The
+leaky counter's limit is read when it takes a beat, two edges after the beat
+is sampled.
 
 Short window
 ~~~~~~~~~~~~
@@ -980,9 +980,9 @@ windows, gains 15 for each beat with any over-range bit and loses 1 for each
 other beat, within 0 and the limit in ``MON_OVR``.
 
 For the beat sampled on edge b that ends a short window, the window is
-evaluated on edge b + 4, with the leaky counter after beat b. D, the count
-and r are read in the cycle before edge b + 3, when the compares are
-prepared, and the hold-off in the cycle before edge b + 4. The conditions
+evaluated on edge b + 5, with the leaky counter after beat b. D, the count
+and r are read in the cycle before edge b + 4, when the compares are
+prepared, and the hold-off in the cycle before edge b + 5. The conditions
 are:
 
 * dead input: A_k < D · 2^(w+2) for any k, with D the level in ``MON_LEVEL``

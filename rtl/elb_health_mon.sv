@@ -1,12 +1,13 @@
 // Health monitor: short-window level, over-range and fs/4 detectors and the loop gate
 //
 // The raw beat in the ingress register, less the voted offset of each sub-converter in whole
-// LSB, is reduced to per-sub-converter level sums, I and Q and an over-range bit on the next
-// edge and added into the window sums on the edge after. A window that ended is judged over
-// the third and fourth edges after its last beat reached the ingress register: the compares
-// are prepared on the third, and the gate and conditions change on the fourth. A bad window
-// raises the gate, and the gate falls after the programmed number of clean windows in a row.
-// The long-window stuck-bit and missing-code checks sit in u_code_mon.
+// LSB, is registered once more, reduced to per-sub-converter level sums, I and Q and an
+// over-range bit on the next edge and added into the window sums on the edge after. A window
+// is judged over the fourth and fifth edges after its last beat reached the ingress register:
+// the compares are prepared on the fourth, and the gate and conditions change on the fifth. A
+// bad window raises the gate, and the gate falls after the programmed number of clean windows
+// in a row. The long-window stuck-bit and missing-code checks sit in u_code_mon and take the
+// raw beat straight from the ingress register.
 module elb_health_mon
   import elb_pkg::*;
 (
@@ -124,7 +125,9 @@ module elb_health_mon
   eval_ctrl_t                                       ctrl_s3;
 
   // Beat reduction
-  logic signed [    OFFSET_LSB_W-1:0]               offset_lsb_q           [SUBADCS];
+  logic signed [    OFFSET_LSB_W-1:0]               offset_lsb             [SUBADCS];
+  logic                                             clean_valid_s1;
+  logic                                             clean_over_s1;
   logic signed [         CLEAN_W-1:0]               clean_sample_s1        [  LANES];
   beat_level_t                                      beat_level_s1;
   logic signed [       BEAT_IQ_W-1:0]               beat_i_s1;
@@ -213,18 +216,31 @@ module elb_health_mon
       .q     (settled_q)
   );
 
-  // Position of the beat in the ingress register
+  // The short windows work on a copy of the beat one edge behind the ingress register, with
+  // the offsets already removed, so they see the settled flag one edge later as well
+  elb_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE('0)
+  ) u_clean_ctrl_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     ({settled_q, |ingress_mon_flags_s1.over_range}),
+      .q     ({clean_valid_s1, clean_over_s1})
+  );
+
+  // Position of the beat in the offset-free register
   assign last_index = INDEX_W'((32'd1 << log_q) - 32'd1);
 
   always_comb begin
-    ctrl_s1.valid = settled_q;
+    ctrl_s1.valid = clean_valid_s1;
     ctrl_s1.first = index_q == '0;
     ctrl_s1.last  = index_q == last_index;
-    ctrl_s1.over  = |ingress_mon_flags_s1.over_range;
+    ctrl_s1.over  = clean_over_s1;
     ctrl_s1.log   = log_q;
   end
 
-  assign index_d = (!settled_q || ctrl_s1.last) ? '0 : index_q + INDEX_W'(1);
+  assign index_d = (!clean_valid_s1 || ctrl_s1.last) ? '0 : index_q + INDEX_W'(1);
   assign window_start = index_d == '0;
 
   elb_tmr_reg #(
@@ -275,20 +291,19 @@ module elb_health_mon
   );
 
   // Offsets in whole LSB, rounded down. Removing them keeps a common offset from hiding a
-  // dead input and from diluting an fs/4 tone. They are registered beside the ingress
-  // register, so the subtract does not follow the store's voter in the same cycle, and they
-  // reload on every edge.
-  always_ff @(posedge clk) begin
+  // dead input and from diluting an fs/4 tone. The offset-free samples get a register of
+  // their own, because the subtract does not fit in front of the beat reduction.
+  always_comb begin
     for (int sub = 0; sub < SUBADCS; sub++) begin
-      offset_lsb_q[sub] <=
+      offset_lsb[sub] =
           OFFSET_LSB_W'($signed(store_mon_word[WORD_OFFSET+sub][OFFSET_W-1:0]) >>> OFFSET_FRAC);
     end
   end
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      clean_sample_s1[lane] = CLEAN_W'(ingress_mon_beat_s1[lane])
-                            - CLEAN_W'(offset_lsb_q[lane%SUBADCS]);
+      clean_sample_s1[lane] <= CLEAN_W'(ingress_mon_beat_s1[lane])
+                             - CLEAN_W'(offset_lsb[lane%SUBADCS]);
     end
   end
 
