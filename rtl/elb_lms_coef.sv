@@ -15,7 +15,6 @@ module elb_lms_coef
     input  logic                            slot_coef_step,
     input  logic                            slot_coef_up,
     input  logic                            slot_coef_clamped,
-    input  logic                            slot_coef_runaway,
     input  logic                            vote_coef_clear,
     input  logic         [  EXPONENT_W-1:0] cfg_acq,
     input  logic         [  EXPONENT_W-1:0] cfg_track,
@@ -39,6 +38,8 @@ module elb_lms_coef
   localparam logic signed [NET_W-1:0] NET_ONE = NET_W'(1);
 
   coef_fsm_t               state_q;
+  coef_fsm_t               state_free;
+  coef_fsm_t               state_clamped;
   coef_fsm_t               state_step;
   coef_fsm_t               state_d;
   logic                    state_en;
@@ -144,18 +145,24 @@ module elb_lms_coef
   assign coef_slot_due_up   = due_dir[1];
   assign coef_slot_due_down = due_dir[0];
 
+  // Both outcomes of the clamp are formed first, because the clamp settles last. A clamped step
+  // with the clamp run armed is the runaway.
   always_comb begin
-    if (slot_coef_runaway) begin
-      state_step = COEF_FSM_RESET;
+    state_free           = state_dir[slot_coef_up];
+    state_free.clamp_run = '0;
+    if (coef_slot_runaway_armed) begin
+      state_clamped = COEF_FSM_RESET;
     end else begin
-      state_step           = state_dir[slot_coef_up];
-      state_step.clamp_run = slot_coef_clamped ? clamp_run_inc : '0;
+      state_clamped           = state_dir[slot_coef_up];
+      state_clamped.clamp_run = clamp_run_inc;
     end
   end
 
+  assign state_step = slot_coef_clamped ? state_clamped : state_free;
+
   // A clear of the loop type wins over a step landing on the same edge
   assign state_en = vote_coef_clear || slot_coef_step;
-  assign state_d  = vote_coef_clear ? COEF_FSM_RESET : state_step;
+  assign state_d = vote_coef_clear ? COEF_FSM_RESET : state_step;
 
   elb_tmr_reg #(
       .WIDTH      ($bits(coef_fsm_t)),

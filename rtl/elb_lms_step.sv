@@ -6,6 +6,9 @@
 // and the write. A granted step that makes a snapshot due takes a second cycle to copy the
 // voted coefficient into its snapshot word. A slot that loses the port to a write of another
 // word tries again on the next cycle, and one that loses it to a write of its own word ends.
+//
+// The slot is chosen by a registered one-hot select. Every voted coefficient is compared with
+// its range moved by its own step ahead of the slot mux, which then only picks the outcome.
 module elb_lms_step
   import elb_pkg::*;
 #(
@@ -64,6 +67,34 @@ module elb_lms_step
   localparam value_t SKEW_LOW = VALUE_W'(SKEW_MIN);
   localparam value_t SKEW_HIGH = VALUE_W'(SKEW_MAX);
   localparam logic [SUB_W-1:0] SUB_LAST = SUB_W'(SUBADCS - 1);
+  localparam int unsigned SHIFTS = 1 << SHIFT_W;
+
+  // Clamp bounds with the step folded in, per loop type and shift
+  typedef value_t [LOOP_TYPES-1:0][SHIFTS-1:0] bound_table_t;
+
+  function automatic value_t type_bound(input int unsigned loop_type, input logic high);
+    case (loop_type)
+      LOOP_OFFSET: return high ? OFFSET_HIGH : OFFSET_LOW;
+      LOOP_GAIN: return high ? GAIN_HIGH : GAIN_LOW;
+      default: return high ? SKEW_HIGH : SKEW_LOW;
+    endcase
+  endfunction
+
+  function automatic bound_table_t bound_table(input logic high, input logic up);
+    bound_table_t table_value;
+    for (int unsigned loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin
+      for (int unsigned shift = 0; shift < SHIFTS; shift++) begin
+        table_value[loop_type][shift] = up ? type_bound(loop_type, high) - (value_t'(1) <<< shift) :
+            type_bound(loop_type, high) + (value_t'(1) <<< shift);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam bound_table_t UP_HIGH_BOUND = bound_table(1'b1, 1'b1);
+  localparam bound_table_t UP_LOW_BOUND = bound_table(1'b0, 1'b1);
+  localparam bound_table_t DOWN_HIGH_BOUND = bound_table(1'b1, 1'b0);
+  localparam bound_table_t DOWN_LOW_BOUND = bound_table(1'b0, 1'b0);
 
   // Store words of each slot
   typedef logic [COEFS-1:0][STORE_ADDR_W-1:0] index_table_t;
@@ -84,65 +115,76 @@ module elb_lms_step
     logic [LOOP_TYPES-1:0] pending;
     logic [SUB_W-1:0]      sub;
     logic                  snap_phase;
+    logic [COEFS-1:0]      select;
   } seq_t;
 
-  localparam seq_t SEQ_RESET = '{pending: '0, sub: '0, snap_phase: 1'b0};
+  localparam seq_t SEQ_RESET = '{pending: '0, sub: '0, snap_phase: 1'b0, select: '0};
 
-  seq_t                                    seq_q;
-  seq_t                                    seq_d;
+  seq_t                                      seq_q;
+  seq_t                                      seq_d;
 
   // Slot position
-  logic      [LOOP_TYPES-1:0]              close;
-  logic      [LOOP_TYPES-1:0]              slot_types;
-  logic      [LOOP_TYPES-1:0]              slot_type_onehot;
-  logic      [    TYPE_W-1:0]              slot_type;
-  logic      [    COEF_W-1:0]              slot_coef;
-  logic                                    slot_active;
-  logic                                    slot_last;
+  logic      [  LOOP_TYPES-1:0]              close;
+  logic      [  LOOP_TYPES-1:0]              slot_types;
+  logic      [  LOOP_TYPES-1:0]              slot_type_onehot;
+  logic      [      TYPE_W-1:0]              slot_type;
+  logic      [      COEF_W-1:0]              slot_coef;
+  logic      [       COEFS-1:0]              slot_select;
+  logic      [  LOOP_TYPES-1:0]              slot_type_select;
+  logic                                      slot_active;
+  logic                                      slot_last;
+  logic      [       COEFS-1:0]              select_hold;
+  logic      [       COEFS-1:0]              select_next;
 
   // Directions
-  sum_sign_e [     COEFS-1:0]              coef_dir;
-  sum_sign_e                               gain_common_d;
-  sum_sign_e                               skew_common_d;
-  sum_sign_e                               gain_common_dir;
-  sum_sign_e                               skew_common_dir;
-  sum_sign_e                               slot_dir;
-  logic                                    slot_up;
-  logic                                    slot_zero;
-  logic                                    slot_idle;
+  sum_sign_e [       COEFS-1:0]              coef_dir;
+  sum_sign_e                                 gain_common_d;
+  sum_sign_e                                 skew_common_d;
+  sum_sign_e                                 gain_common_dir;
+  sum_sign_e                                 skew_common_dir;
+  sum_sign_e                                 slot_dir;
+  logic                                      slot_up;
+  logic                                      slot_zero;
+  logic                                      slot_idle;
 
   // Slot arithmetic
-  value_t    [     COEFS-1:0]              coef_value;
-  value_t    [     COEFS-1:0]              snap_value;
-  logic      [     COEFS-1:0][SHIFT_W-1:0] coef_shift;
-  logic      [     COEFS-1:0]              coef_runaway_armed;
-  logic      [     COEFS-1:0]              coef_due_up;
-  logic      [     COEFS-1:0]              coef_due_down;
-  value_t                                  slot_value;
-  value_t                                  slot_snap;
-  value_t                                  slot_step;
-  value_t                                  slot_low;
-  value_t                                  slot_high;
-  value_t                                  up_value;
-  value_t                                  down_value;
-  value_t                                  up_result;
-  value_t                                  down_result;
-  value_t                                  snap_result;
-  value_t                                  step_result;
-  logic                                    up_clamped;
-  logic                                    down_clamped;
-  logic                                    slot_clamped;
-  logic                                    slot_runaway;
-  logic                                    slot_snap_due;
+  value_t    [       COEFS-1:0]              snap_value;
+  logic      [       COEFS-1:0][SHIFT_W-1:0] coef_shift;
+  logic      [       COEFS-1:0]              coef_runaway_armed;
+  logic      [       COEFS-1:0]              coef_due_up;
+  logic      [       COEFS-1:0]              coef_due_down;
+  logic      [STORE_DATA_W-1:0]              slot_word;
+  value_t                                    slot_value;
+  value_t                                    slot_snap;
+  logic      [     SHIFT_W-1:0]              slot_shift;
+  logic      [     VALUE_W-1:0]              slot_step_mask;
+  value_t                                    slot_low;
+  value_t                                    slot_high;
+  logic      [       COEFS-1:0]              coef_high;
+  logic      [       COEFS-1:0]              coef_low;
+  logic      [       COEFS-1:0]              coef_clamped;
+  logic                                      slot_runaway_armed;
+  logic                                      slot_due_up;
+  logic                                      slot_due_down;
+  value_t                                    up_value;
+  value_t                                    down_value;
+  logic                                      slot_high_hit;
+  value_t                                    stepped_value;
+  value_t                                    clamp_value;
+  value_t                                    snap_result;
+  value_t                                    step_result;
+  logic                                      slot_clamped;
+  logic                                      slot_runaway;
+  logic                                      slot_snap_due;
 
   // Port outcome
-  logic                                    slot_granted;
-  logic                                    slot_lost;
-  logic                                    slot_stepped;
-  logic                                    slot_end;
-  logic                                    snap_next;
-  logic      [     COEFS-1:0]              coef_locked;
-  logic                                    runaway_q;
+  logic                                      slot_granted;
+  logic                                      slot_lost;
+  logic                                      slot_stepped;
+  logic                                      slot_end;
+  logic                                      snap_next;
+  logic      [       COEFS-1:0]              coef_locked;
+  logic                                      runaway_q;
 
   function automatic sum_sign_e negate(input sum_sign_e sign);
     case (sign)
@@ -156,6 +198,69 @@ module elb_lms_step
     if (value >= high) return high;
     else if (value <= low) return low;
     else return value;
+  endfunction
+
+  // The slot's compares and single-bit steps are written as log-depth trees, because synthesis
+  // builds them as ripple chains otherwise and the slot would not fit the cycle.
+  localparam int unsigned TREE_LEVELS = $clog2(VALUE_W);
+  localparam int unsigned TREE_W = 1 << TREE_LEVELS;
+
+  // a >= b, signed
+  function automatic logic at_least(input value_t a, input value_t b);
+    logic [ TREE_W-1:0] greater;
+    logic [ TREE_W-1:0] equal;
+    logic [VALUE_W-1:0] a_offset;
+    logic [VALUE_W-1:0] b_offset;
+    a_offset = {~a[VALUE_W-1], a[VALUE_W-2:0]};
+    b_offset = {~b[VALUE_W-1], b[VALUE_W-2:0]};
+    greater = '0;
+    equal = '1;
+    greater[TREE_W-1-:VALUE_W] = a_offset & ~b_offset;
+    equal[TREE_W-1-:VALUE_W] = ~(a_offset ^ b_offset);
+    for (int unsigned level = 0; level < TREE_LEVELS; level++) begin
+      for (int unsigned pair = 0; pair < (TREE_W >> (level + 1)); pair++) begin
+        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] && equal[2*pair];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
+  // Bit i of the result is the AND of bits 0 to i
+  function automatic logic [VALUE_W-2:0] prefix_and(input logic [VALUE_W-2:0] bits);
+    logic [VALUE_W-2:0] result;
+    result = bits;
+    for (int unsigned level = 0; level < TREE_LEVELS; level++) begin
+      for (int position = VALUE_W - 2; position >= (1 << level); position--) begin
+        result[position] = result[position] && result[position-(1<<level)];
+      end
+    end
+    return result;
+  endfunction
+
+  // value + 2^k or value - 2^k, given the mask of bits k and up. Bit i flips when every bit from
+  // k to i - 1 carries (all ones up, all zeros down).
+  function automatic value_t step_by(input value_t value, input logic [VALUE_W-1:0] mask,
+                                     input logic up);
+    logic [VALUE_W-2:0] propagate;
+    logic [VALUE_W-2:0] carries;
+    propagate = (up ? value[VALUE_W-2:0] : ~value[VALUE_W-2:0]) | ~mask[VALUE_W-2:0];
+    carries   = prefix_and(propagate);
+    return value ^ (mask & {carries, 1'b1});
+  endfunction
+
+  // One-hot select of the lowest pending type's coefficient at position sub
+  function automatic logic [COEFS-1:0] select_of(input logic [LOOP_TYPES-1:0] types,
+                                                 input logic [SUB_W-1:0] sub);
+    logic [LOOP_TYPES-1:0] lowest;
+    logic [COEFS-1:0] select;
+    lowest = types & (~types + LOOP_TYPES'(1));
+    for (int unsigned loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin
+      for (int unsigned position = 0; position < SUBADCS; position++) begin
+        select[loop_type*SUBADCS+position] = lowest[loop_type] && (sub == SUB_W'(position));
+      end
+    end
+    return select;
   endfunction
 
   // Slot position: a close is registered first, so the first slot runs in the cycle after it.
@@ -174,12 +279,19 @@ module elb_lms_step
     end
   end
 
-  assign slot_coef = {slot_type, seq_q.sub};
-  assign slot_last = (slot_types == slot_type_onehot) && (seq_q.sub == SUB_LAST);
+  assign slot_coef   = {slot_type, seq_q.sub};
+  assign slot_last   = (slot_types == slot_type_onehot) && (seq_q.sub == SUB_LAST);
+
+  // The registered select equals select_of(seq_q.pending, seq_q.sub), so every slot mux is a
+  // one-hot AND-OR straight from flops.
+  assign slot_select = seq_q.select;
+
+  for (genvar loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin : gen_type_select
+    assign slot_type_select[loop_type] = |slot_select[loop_type*SUBADCS+:SUBADCS];
+  end
 
   // Voted coefficients and snapshots in slot arithmetic form
   for (genvar coef = 0; coef < COEFS; coef++) begin : gen_value
-    assign coef_value[coef] = value_t'(store_step_coef[coef][VALUE_W-1:0]);
     assign snap_value[coef] = value_t'(store_step_snap[coef][VALUE_W-1:0]);
   end
 
@@ -249,65 +361,120 @@ module elb_lms_step
     end
   end
 
-  assign slot_dir  = coef_dir[slot_coef];
-  assign slot_up   = slot_dir == SUM_POSITIVE;
-  assign slot_zero = (slot_dir != SUM_POSITIVE) && (slot_dir != SUM_NEGATIVE);
+  // Slot muxes
+  always_comb begin
+    slot_dir           = SUM_ZERO;
+    slot_word          = '0;
+    slot_snap          = '0;
+    slot_shift         = '0;
+    slot_runaway_armed = 1'b0;
+    slot_due_up        = 1'b0;
+    slot_due_down      = 1'b0;
+    for (int unsigned coef = 0; coef < COEFS; coef++) begin
+      slot_dir = sum_sign_e'(slot_dir | ({$bits(sum_sign_e) {slot_select[coef]}} & coef_dir[coef]));
+      slot_word |= {STORE_DATA_W{slot_select[coef]}} & store_step_coef[coef];
+      slot_snap |= {VALUE_W{slot_select[coef]}} & snap_value[coef];
+      slot_shift |= {SHIFT_W{slot_select[coef]}} & coef_shift[coef];
+      slot_runaway_armed |= slot_select[coef] && coef_runaway_armed[coef];
+      slot_due_up |= slot_select[coef] && coef_due_up[coef];
+      slot_due_down |= slot_select[coef] && coef_due_down[coef];
+    end
+  end
+
+  assign slot_value = value_t'(slot_word[VALUE_W-1:0]);
+  assign slot_up    = slot_dir == SUM_POSITIVE;
+  assign slot_zero  = (slot_dir != SUM_POSITIVE) && (slot_dir != SUM_NEGATIVE);
 
   // A slot of a type that was disabled or held after its window closed does nothing
-  assign slot_idle = !cfg_enable[slot_type] || cfg_hold[slot_type];
+  assign slot_idle = !(|(slot_type_select & cfg_enable)) || (|(slot_type_select & cfg_hold));
 
   // Clamp range of the slot's loop type
   always_comb begin
-    case (slot_type)
-      TYPE_W'(LOOP_OFFSET): begin
-        slot_low  = OFFSET_LOW;
-        slot_high = OFFSET_HIGH;
+    slot_low  = '0;
+    slot_high = '0;
+    for (int unsigned loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin
+      if (slot_type_select[loop_type]) begin
+        slot_low  = type_bound(loop_type, 1'b0);
+        slot_high = type_bound(loop_type, 1'b1);
       end
-      TYPE_W'(LOOP_GAIN): begin
-        slot_low  = GAIN_LOW;
-        slot_high = GAIN_HIGH;
-      end
-      default: begin
-        slot_low  = SKEW_LOW;
-        slot_high = SKEW_HIGH;
-      end
-    endcase
+    end
   end
 
-  // Both directions are stepped and clamped before the direction is known, because the
-  // common-mode direction of g_0 and s_0 settles last.
-  assign slot_value = coef_value[slot_coef];
-  assign slot_snap = snap_value[slot_coef];
-  assign slot_step = value_t'(1) <<< coef_shift[slot_coef];
+  // Every coefficient is compared with its own range moved by its own step in its own direction
+  // (v + step >= high is v >= high - step), and the slot only picks the outcome. This keeps the
+  // slot mux off the path from the voted word to the clamp.
+  for (genvar coef = 0; coef < COEFS; coef++) begin : gen_clamp
+    localparam int unsigned LOOP_TYPE = coef / SUBADCS;
 
-  assign up_value = slot_value + slot_step;
-  assign down_value = slot_value - slot_step;
-  assign up_clamped = (up_value >= slot_high) || (up_value <= slot_low);
-  assign down_clamped = (down_value >= slot_high) || (down_value <= slot_low);
-  assign up_result = limit(up_value, slot_low, slot_high);
-  assign down_result = limit(down_value, slot_low, slot_high);
+    if (coef < USED_COEFS) begin : gen_used
+      value_t               value;
+      logic                 up;
+      logic   [VALUE_W-2:0] step_mask;
+      value_t               high_bound;
+      value_t               low_bound;
+      logic                 up_wrap;
+      logic                 down_wrap;
+      logic                 reach_high;
+      logic                 reach_low;
+
+      assign value = value_t'(store_step_coef[coef][VALUE_W-1:0]);
+      assign up = coef_dir[coef] == SUM_POSITIVE;
+      assign step_mask = ~(((VALUE_W - 1)'(1) << coef_shift[coef]) - (VALUE_W - 1)'(1));
+      assign high_bound = up ? UP_HIGH_BOUND[LOOP_TYPE][coef_shift[coef]]
+                             : DOWN_HIGH_BOUND[LOOP_TYPE][coef_shift[coef]];
+      assign low_bound = up ? UP_LOW_BOUND[LOOP_TYPE][coef_shift[coef]]
+                            : DOWN_LOW_BOUND[LOOP_TYPE][coef_shift[coef]];
+
+      // A sum that wraps past the top or bottom of the slot width lands beyond the opposite
+      // bound, so we detect the wrap from the bits at and above the step and clamp as the
+      // wrapped sum would. Only a corrupted vote can be that far out.
+      assign up_wrap = !value[VALUE_W-1] && (&(value[VALUE_W-2:0] | ~step_mask));
+      assign down_wrap = value[VALUE_W-1] && !(|(value[VALUE_W-2:0] & step_mask));
+
+      assign reach_high = at_least(value, high_bound);
+      assign reach_low = at_least(low_bound, value);
+
+      assign coef_high[coef] = up ? reach_high && !up_wrap : reach_high || down_wrap;
+      assign coef_low[coef] = up ? reach_low || up_wrap : reach_low && !down_wrap;
+    end else begin : gen_absent
+      assign coef_high[coef] = 1'b0;
+      assign coef_low[coef]  = 1'b0;
+    end
+  end
+
+  assign coef_clamped = coef_high | coef_low;
+
+  // Both directions are stepped, and the direction picks one at the end. A sum is only written
+  // when it lies inside the range.
+  assign slot_step_mask = ~((VALUE_W'(1) << slot_shift) - VALUE_W'(1));
+
+  assign up_value = step_by(slot_value, slot_step_mask, 1'b1);
+  assign down_value = step_by(slot_value, slot_step_mask, 1'b0);
+
   assign snap_result = limit(slot_snap, slot_low, slot_high);
 
-  assign slot_clamped = slot_up ? up_clamped : down_clamped;
-  assign slot_runaway = slot_clamped && coef_runaway_armed[slot_coef];
-  assign slot_snap_due = (slot_up ? coef_due_up[slot_coef] : coef_due_down[slot_coef])
-                       && !slot_clamped;
+  assign slot_clamped = |(slot_select & coef_clamped);
+  assign slot_high_hit = |(slot_select & coef_high);
+  assign slot_runaway = slot_clamped && slot_runaway_armed;
+  assign slot_snap_due = (slot_up ? slot_due_up : slot_due_down) && !slot_clamped;
+
+  assign stepped_value = slot_up ? up_value : down_value;
+  assign clamp_value = slot_high_hit ? slot_high : slot_low;
 
   always_comb begin
-    if (slot_runaway) begin
+    if (!slot_clamped) begin
+      step_result = stepped_value;
+    end else if (slot_runaway_armed) begin
       step_result = snap_result;
-    end else if (slot_up) begin
-      step_result = up_result;
     end else begin
-      step_result = down_result;
+      step_result = clamp_value;
     end
   end
 
   // Store request
   assign step_store_valid = slot_active && !slot_idle && (seq_q.snap_phase || !slot_zero);
   assign step_store_index = seq_q.snap_phase ? SNAP_INDEX[slot_coef] : COEF_INDEX[slot_coef];
-  assign step_store_data = seq_q.snap_phase ? store_step_coef[slot_coef]
-                                            : STORE_DATA_W'(step_result);
+  assign step_store_data = seq_q.snap_phase ? slot_word : STORE_DATA_W'(step_result);
 
   // Port outcome
   assign slot_granted = step_store_valid && store_step_grant;
@@ -326,13 +493,25 @@ module elb_lms_step
 
   assign step_vote_done = slot_active && slot_end && slot_last;
 
-  // Sequencer
+  // Sequencer. Both candidates of the next select are decoded from the current position, so
+  // the slot's outcome only picks one.
+  always_comb begin
+    select_hold = select_of(slot_types | close, seq_q.sub);
+    if (seq_q.sub == SUB_LAST) begin
+      select_next = select_of((slot_types & ~slot_type_onehot) | close, '0);
+    end else begin
+      select_next = select_of(slot_types | close, seq_q.sub + SUB_W'(1));
+    end
+  end
+
   always_comb begin
     seq_d.pending    = slot_types | close;
     seq_d.sub        = seq_q.sub;
     seq_d.snap_phase = seq_q.snap_phase;
+    seq_d.select     = select_hold;
     if (slot_active && slot_end) begin
       seq_d.snap_phase = 1'b0;
+      seq_d.select     = select_next;
       if (seq_q.sub == SUB_LAST) begin
         seq_d.pending = (slot_types & ~slot_type_onehot) | close;
         seq_d.sub     = '0;
@@ -376,7 +555,7 @@ module elb_lms_step
     if (coef < USED_COEFS) begin : gen_used
       logic coef_step;
 
-      assign coef_step = slot_stepped && (slot_coef == COEF_W'(coef));
+      assign coef_step = slot_stepped && slot_select[coef];
 
       elb_lms_coef #(
           .SHIFT_W(SHIFT_W)
@@ -386,7 +565,6 @@ module elb_lms_step
           .slot_coef_step         (coef_step),
           .slot_coef_up           (slot_up),
           .slot_coef_clamped      (slot_clamped),
-          .slot_coef_runaway      (slot_runaway),
           .vote_coef_clear        (vote_step_clear[LOOP_TYPE]),
           .cfg_acq                (cfg_acq[LOOP_TYPE]),
           .cfg_track              (cfg_track[LOOP_TYPE]),

@@ -1,11 +1,11 @@
 // Estimator vote unit
 //
-// We hold each corrected output beat for one cycle, because the skew decision of sub-converter
-// 3 in the last group needs lane 0 of the next beat, and register the beat's decisions and
-// gating one cycle later. On the following edge every loop type clears, skips or counts the
-// beat, and the 256th counted beat closes the window and hands the signs of the sums to the
-// step engine. From a close until the step sequence has ended and its last write has reached
-// the output, every beat is skipped.
+// We form the decisions of each corrected output beat over two cycles. Everything inside the
+// beat is decided and summed as the beat arrives, and only the skew compare of sub-converter 3
+// in the last group waits a cycle for lane 0 of the next beat. On the following edge every loop
+// type clears, skips or counts the beat, and the 256th counted beat closes the window and hands
+// the signs of the sums to the step engine. From a close until the step sequence has ended and
+// its last write has reached the output, every beat is skipped.
 module elb_lms_vote
   import elb_pkg::*;
 #(
@@ -36,11 +36,13 @@ module elb_lms_vote
 
   localparam logic [WINDOW_COUNT_W-1:0] WINDOW_LAST = WINDOW_COUNT_W'(VOTE_WINDOW - 1);
 
-  // Magnitudes and neighbour gaps, one bit wider than a sample
+  // Sums of two samples, and of three with one doubled
   localparam int unsigned WIDE_W = OUT_W + 1;
+  localparam int unsigned TRIPLE_W = OUT_W + 2;
+  localparam int unsigned LANE_LAST = LANES - 1;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
-  typedef logic [WIDE_W-1:0] magnitude_t;
+  typedef logic signed [TRIPLE_W-1:0] triple_t;
   typedef logic signed [1:0] unit_sign_t;
 
   // Gating of one beat per loop type
@@ -61,17 +63,36 @@ module elb_lms_vote
     return LOOP_SKEW;
   endfunction
 
-  function automatic magnitude_t magnitude(input wide_t value);
-    return value[WIDE_W-1] ? magnitude_t'(-value) : magnitude_t'(value);
-  endfunction
-
-  function automatic unit_sign_t compare(input magnitude_t left, input magnitude_t right);
-    if (left > right) begin
-      return 2'sd1;
-    end else if (left < right) begin
+  // Magnitudes are compared without forming them: |a| - |b| has the sign of
+  // (a - b)(a + b) = a^2 - b^2, which is the sign of a - b times the sign of a + b.
+  function automatic unit_sign_t product_sign(input logic difference_negative,
+                                              input logic difference_zero, input logic sum_negative,
+                                              input logic sum_zero);
+    if (difference_zero || sum_zero) begin
+      return 2'sd0;
+    end else if (difference_negative != sum_negative) begin
       return -2'sd1;
     end
-    return 2'sd0;
+    return 2'sd1;
+  endfunction
+
+  // sign(|left| - |right|) of two samples
+  function automatic unit_sign_t level_compare(input out_sample_t left, input out_sample_t right);
+    wide_t difference;
+    wide_t sum;
+    difference = wide_t'(left) - wide_t'(right);
+    sum = wide_t'(left) + wide_t'(right);
+    return product_sign(difference[WIDE_W-1], left == right, sum[WIDE_W-1], sum == '0);
+  endfunction
+
+  // sign(|middle - left| - |right - middle|) of three neighbours
+  function automatic unit_sign_t gap_compare(input out_sample_t left, input out_sample_t middle,
+                                             input out_sample_t right);
+    triple_t bend;
+    wide_t   span;
+    bend = (triple_t'(middle) <<< 1) - triple_t'(left) - triple_t'(right);
+    span = wide_t'(right) - wide_t'(left);
+    return product_sign(bend[TRIPLE_W-1], bend == '0, span[WIDE_W-1], left == right);
   endfunction
 
   function automatic unit_sign_t sample_sign(input out_sample_t sample);
@@ -101,15 +122,15 @@ module elb_lms_vote
     return SUM_ZERO;
   endfunction
 
-  // Held beat and gating, stage 1
-  out_beat_t                                    beat_s1;
+  // In-beat decisions and gating, stage 1
+  unit_sign_t [        SUBADCS-1:0][GROUPS-1:0] offset_signs;
+  unit_sign_t [        SUBADCS-1:1][GROUPS-1:0] gain_signs;
+  decision_t  [ DECISION_SKEW1-1:0]             offset_gain_decision;
+  decision_t  [ DECISION_SKEW1-1:0]             offset_gain_s1;
   beat_gate_t                                   gate_d;
   beat_gate_t                                   gate_s1;
 
   // Decisions and gating, stage 2
-  unit_sign_t [        SUBADCS-1:0][GROUPS-1:0] offset_signs;
-  unit_sign_t [        SUBADCS-1:1][GROUPS-1:0] gain_signs;
-  decision_t  [ DECISION_SKEW1-1:0]             offset_gain_decision;
   decision_t  [BUILT_DECISIONS-1:0]             decision_d;
   decision_t  [BUILT_DECISIONS-1:0]             decision_s2;
   beat_gate_t                                   gate_s2;
@@ -142,19 +163,15 @@ module elb_lms_vote
   logic unused_frame_sync;
   assign unused_frame_sync = corr_lms_flags.frame_sync;
 
-  always_ff @(posedge clk) begin
-    beat_s1 <= corr_lms_beat;
-  end
-
   // Offset and gain decisions
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       for (int sub = 0; sub < SUBADCS; sub++) begin
-        offset_signs[sub][group] = sample_sign(beat_s1[group*SUBADCS+sub]);
+        offset_signs[sub][group] = sample_sign(corr_lms_beat[group*SUBADCS+sub]);
       end
       for (int sub = 1; sub < SUBADCS; sub++) begin
-        gain_signs[sub][group] = compare(magnitude(wide_t'(beat_s1[group*SUBADCS])),
-                                         magnitude(wide_t'(beat_s1[group*SUBADCS+sub])));
+        gain_signs[sub][group] =
+            level_compare(corr_lms_beat[group*SUBADCS], corr_lms_beat[group*SUBADCS+sub]);
       end
     end
   end
@@ -168,26 +185,38 @@ module elb_lms_vote
     end
   end
 
-  assign decision_d[DECISION_SKEW1-1:0] = offset_gain_decision;
+  always_ff @(posedge clk) begin
+    offset_gain_s1 <= offset_gain_decision;
+  end
+
+  assign decision_d[DECISION_SKEW1-1:0] = offset_gain_s1;
 
   // Skew decisions compare the gap to the left neighbour with the gap to the right one. The
-  // right neighbour of the last sample is lane 0 of the beat now at the input.
+  // right neighbour of the last lane is lane 0 of the next beat, so for that lane we hold
+  // 2 y_15 - y_14 and y_14 and finish the compare when the next beat is at the input.
   if (HAS_SKEW) begin : gen_skew_decision
-    out_sample_t [    LANES:0]             extended;
-    magnitude_t  [ GROUPS-1:0][ SUBADCS:1] gaps;
     unit_sign_t  [SUBADCS-1:1][GROUPS-1:0] skew_signs;
     decision_t   [SUBADCS-1:1]             skew_decision;
-
-    assign extended = {corr_lms_beat[0], beat_s1};
+    decision_t   [SUBADCS-1:1]             skew_s1;
+    triple_t                               last_bend_s1;
+    out_sample_t                           last_left_s1;
+    out_sample_t                           next_first;
+    triple_t                               last_bend;
+    wide_t                                 last_span;
+    unit_sign_t                            last_sign;
 
     always_comb begin
       for (int group = 0; group < GROUPS; group++) begin
-        for (int sub = 1; sub <= SUBADCS; sub++) begin
-          gaps[group][sub] = magnitude(
-              wide_t'(extended[group*SUBADCS+sub]) - wide_t'(extended[group*SUBADCS+sub-1]));
-        end
         for (int sub = 1; sub < SUBADCS; sub++) begin
-          skew_signs[sub][group] = compare(gaps[group][sub], gaps[group][sub+1]);
+          if (group * SUBADCS + sub < LANE_LAST) begin
+            skew_signs[sub][group] = gap_compare(
+              corr_lms_beat[group*SUBADCS+sub-1],
+              corr_lms_beat[group*SUBADCS+sub],
+              corr_lms_beat[group*SUBADCS+sub+1]
+            );
+          end else begin
+            skew_signs[sub][group] = 2'sd0;
+          end
         end
       end
     end
@@ -198,7 +227,26 @@ module elb_lms_vote
       end
     end
 
-    assign decision_d[DECISIONS-1:DECISION_SKEW1] = skew_decision;
+    always_ff @(posedge clk) begin
+      skew_s1 <= skew_decision;
+      last_bend_s1 <= (triple_t'(corr_lms_beat[LANE_LAST]) <<< 1)
+                    - triple_t'(corr_lms_beat[LANE_LAST-1]);
+      last_left_s1 <= corr_lms_beat[LANE_LAST-1];
+    end
+
+    // Gap compare of the last lane
+    assign next_first = corr_lms_beat[0];
+    assign last_bend = last_bend_s1 - triple_t'(next_first);
+    assign last_span = wide_t'(next_first) - wide_t'(last_left_s1);
+    assign last_sign = product_sign(
+        last_bend[TRIPLE_W-1],
+        last_bend_s1 == triple_t'(next_first),
+        last_span[WIDE_W-1],
+        next_first == last_left_s1
+    );
+
+    assign decision_d[DECISIONS-2:DECISION_SKEW1] = skew_s1[SUBADCS-2:1];
+    assign decision_d[DECISIONS-1] = skew_s1[SUBADCS-1] + decision_t'(last_sign);
   end else begin : gen_no_skew_decision
     // GO has no skew loop to hold
     logic unused_skew_hold;

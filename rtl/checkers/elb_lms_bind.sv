@@ -21,6 +21,7 @@ bind elb_lms_step elb_lms_step_chk #(
     .seq_pending       (seq_q.pending),
     .seq_snap_phase    (seq_q.snap_phase),
     .slot_active       (slot_active),
+    .slot_idle         (slot_idle),
     .slot_stepped      (slot_stepped),
     .slot_clamped      (slot_clamped),
     .slot_runaway      (slot_runaway),

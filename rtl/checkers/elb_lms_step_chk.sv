@@ -23,6 +23,7 @@ module elb_lms_step_chk
     input logic         [  LOOP_TYPES-1:0] seq_pending,
     input logic                            seq_snap_phase,
     input logic                            slot_active,
+    input logic                            slot_idle,
     input logic                            slot_stepped,
     input logic                            slot_clamped,
     input logic                            slot_runaway,
@@ -97,12 +98,13 @@ module elb_lms_step_chk
   assert property (@(posedge clk) disable iff (!active)
       step_store_valid && !store_step_grant |-> store_write_valid);
 
+  // A slot whose type is disabled or held meanwhile ends without its write
   a_request_held_while_waiting :
   assert property (@(posedge clk) disable iff (!active)
       step_store_valid && !store_step_grant && (store_write_index != step_store_index)
-      |=> step_store_valid && $stable(
+      |=> slot_idle || (step_store_valid && $stable(
       step_store_index
-  ));
+  )));
 
   // Snapshot cycle follows a granted step of the same slot
   a_snapshot_after_step :
