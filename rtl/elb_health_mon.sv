@@ -417,8 +417,18 @@ module elb_health_mon
       sum_q_s3[IQ_W-1] ? -sum_q_s3 : sum_q_s3
   );
   // r A in two halves of r, added on the evaluation edge
-  assign ratio_low = PART_W'(cfg_fs4_ratio[RATIO_HALF-1:0]) * PART_W'(total_s3);
-  assign ratio_high = PART_W'(cfg_fs4_ratio[RATIO_W-1:RATIO_HALF]) * PART_W'(total_s3);
+  // Each half is four shifted copies of A, which synthesis builds as a short adder tree and
+  // not as a wide multiplier
+  always_comb begin
+    ratio_low  = '0;
+    ratio_high = '0;
+    for (int unsigned bit_index = 0; bit_index < RATIO_HALF; bit_index++) begin
+      if (cfg_fs4_ratio[bit_index]) ratio_low = ratio_low + (PART_W'(total_s3) << bit_index);
+      if (cfg_fs4_ratio[RATIO_HALF+bit_index]) begin
+        ratio_high = ratio_high + (PART_W'(total_s3) << bit_index);
+      end
+    end
+  end
 
   elb_tmr_reg #(
       .WIDTH      (1),

@@ -280,15 +280,15 @@ package elb_pkg;
   localparam logic [31:0] LOOP_CTRL_RESET = 32'h0000_0000;
 
   // LOOP_ACQ and LOOP_TRACK: one exponent per loop type, at bits 8t+4:8t
-  localparam logic [31:0] LOOP_ACQ_RESET = 32'h000C_0C0C;
-  localparam logic [31:0] LOOP_TRACK_RESET = 32'h0012_1010;
+  localparam logic [31:0] LOOP_ACQ_RESET = 32'h000D_0C0C;
+  localparam logic [31:0] LOOP_TRACK_RESET = 32'h0010_0F14;
 
   // LOCK_CFG fields
   localparam int unsigned LOCK_CFG_STEPS_LSB = 0;
   localparam int unsigned LOCK_CFG_BALANCE_LSB = 8;
   localparam int unsigned LOCK_CFG_DROP_LSB = 16;
   localparam int unsigned LOCK_CFG_ALT_LSB = 24;
-  localparam logic [31:0] LOCK_CFG_RESET = 32'h100C_0420;
+  localparam logic [31:0] LOCK_CFG_RESET = 32'h1018_0420;
 
   // RUNAWAY_CFG: consecutive clamped steps that make a runaway
   localparam logic [31:0] RUNAWAY_CFG_RESET = 32'h0000_0008;

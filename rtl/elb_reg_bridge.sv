@@ -294,11 +294,11 @@ module elb_reg_bridge
       .q     (bridge_q)
   );
 
-  // Read data is only looked at while the acknowledge is high
-  always_ff @(posedge clk or negedge rst_n[0]) begin
-    if (!rst_n[0]) begin
-      response_data_q <= '0;
-    end else if (respond) begin
+  // Read data is only looked at while the acknowledge is high. It keeps no reset, so an
+  // acknowledge that the system side sees after a converter reset still carries the value
+  // that was read, not a cleared one.
+  always_ff @(posedge clk) begin
+    if (respond) begin
       response_data_q <= read_data;
     end
   end

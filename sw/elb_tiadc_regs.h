@@ -157,15 +157,15 @@
 #define ELB_LOOP_EXP_MASK(t)        (0x1Fu << (8u * (t)))
 #define ELB_LOOP_EXP_MIN            12u
 #define ELB_LOOP_EXP_MAX            20u
-#define ELB_LOOP_ACQ_RESET          0x000C0C0Cu
-#define ELB_LOOP_TRACK_RESET        0x00121010u
+#define ELB_LOOP_ACQ_RESET          0x000D0C0Cu
+#define ELB_LOOP_TRACK_RESET        0x00100F14u
 
 /* LOCK_CFG */
 #define ELB_LOCK_CFG_STEPS_SHIFT    0u
 #define ELB_LOCK_CFG_BALANCE_SHIFT  8u
 #define ELB_LOCK_CFG_DROP_SHIFT     16u
 #define ELB_LOCK_CFG_ALT_SHIFT      24u
-#define ELB_LOCK_CFG_RESET          0x100C0420u
+#define ELB_LOCK_CFG_RESET          0x10180420u
 #define ELB_RUNAWAY_CFG_RESET       0x00000008u
 
 /* Monitor configuration */

@@ -55,9 +55,9 @@ module elb_scrubber_chk
     case (index)
       24: return 32'h0001_0010;
       25: return 32'h0000_0000;
-      26: return 32'h000C_0C0C;
-      27: return 32'h0012_1010;
-      28: return 32'h100C_0420;
+      26: return 32'h000D_0C0C;
+      27: return 32'h0010_0F14;
+      28: return 32'h1018_0420;
       29: return 32'h0000_0008;
       30: return 32'h0008_0C06;
       31: return 32'h0080_0010;
