@@ -3,7 +3,8 @@
 typedef enum int {
   REG_RO,
   REG_RW,
-  REG_W1C
+  REG_W1C,
+  REG_CLEAR
 } elb_reg_access_e;
 
 typedef enum int {
@@ -11,7 +12,13 @@ typedef enum int {
   CHECK_GAIN,
   CHECK_OFFSET,
   CHECK_SKEW,
-  CHECK_FRAME_CFG
+  CHECK_FRAME_CFG,
+  CHECK_EXPONENTS,
+  CHECK_LOCK_CFG,
+  CHECK_RUNAWAY,
+  CHECK_MON_CFG,
+  CHECK_MON_LEVEL,
+  CHECK_MON_OVR
 } elb_reg_check_e;
 
 typedef struct {
@@ -24,6 +31,14 @@ typedef struct {
   elb_reg_check_e               check;
   bit                           volatile_value;
 } elb_reg_info_t;
+
+// One field of a configuration word and its legal range
+typedef struct {
+  int unsigned     lsb;
+  int unsigned     width;
+  longint unsigned low;
+  longint unsigned high;
+} elb_reg_field_t;
 
 class elb_reg_model;
 
@@ -72,9 +87,9 @@ class elb_reg_model;
   local function void build_map();
     add("ID", 12'h000, REG_RO, 1'b0, gos ? elb_pkg::ID_VALUE_GOS : elb_pkg::ID_VALUE_GO, '0,
         CHECK_NONE, 1'b0);
-    add("VERSION", 12'h004, REG_RO, 1'b0, elb_pkg::VERSION_VALUE, '0, CHECK_NONE, 1'b0);
-    add("ALARM", 12'h010, REG_W1C, 1'b0, 32'h0, 32'h0000_000F, CHECK_NONE, 1'b1);
-    add("ALARM_MASK", 12'h014, REG_RW, 1'b0, 32'h0000_000F, 32'h0000_000F, CHECK_NONE, 1'b0);
+    add("VERSION", 12'h004, REG_RO, 1'b0, 32'h0002_0000, '0, CHECK_NONE, 1'b0);
+    add("ALARM", 12'h010, REG_W1C, 1'b0, 32'h0, 32'h0000_07FF, CHECK_NONE, 1'b1);
+    add("ALARM_MASK", 12'h014, REG_RW, 1'b0, 32'h0000_07FF, 32'h0000_07FF, CHECK_NONE, 1'b0);
     add("STATUS", 12'h018, REG_RO, 1'b0, 32'h0, '0, CHECK_NONE, 1'b1);
     add("CONV_STATUS", 12'h01C, REG_RO, 1'b0, 32'h0, '0, CHECK_NONE, 1'b1);
     for (int k = 0; k < 4; k++) begin
@@ -105,11 +120,30 @@ class elb_reg_model;
             1'b0);
       end
     end
-    add("FRAME_CFG", 12'h160, REG_RW, 1'b1, elb_pkg::FRAME_CFG_RESET, 32'hFFFF_003F,
-        CHECK_FRAME_CFG, 1'b0);
+    add("FRAME_CFG", 12'h160, REG_RW, 1'b1, 32'h0001_0010, 32'hFFFF_003F, CHECK_FRAME_CFG, 1'b0);
+    add("LOOP_CTRL", 12'h164, REG_RW, 1'b1, 32'h0, gos ? 32'h0000_0707 : 32'h0000_0303, CHECK_NONE,
+        1'b0);
+    add("LOOP_ACQ", 12'h168, REG_RW, 1'b1, 32'h000D_0C0C, 32'h001F_1F1F, CHECK_EXPONENTS, 1'b0);
+    add("LOOP_TRACK", 12'h16C, REG_RW, 1'b1, 32'h0010_0F14, 32'h001F_1F1F, CHECK_EXPONENTS, 1'b0);
+    add("LOCK_CFG", 12'h170, REG_RW, 1'b1, 32'h1018_0420, 32'hFFFF_FFFF, CHECK_LOCK_CFG, 1'b0);
+    add("RUNAWAY_CFG", 12'h174, REG_RW, 1'b1, 32'h0000_0008, 32'h0000_00FF, CHECK_RUNAWAY, 1'b0);
+    add("MON_CFG", 12'h178, REG_RW, 1'b1, 32'h0008_0C06, 32'h00FF_0F0F, CHECK_MON_CFG, 1'b0);
+    add("MON_LEVEL", 12'h17C, REG_RW, 1'b1, 32'h0080_0010, 32'h00FF_07FF, CHECK_MON_LEVEL, 1'b0);
+    add("MON_OVR", 12'h180, REG_RW, 1'b1, 32'hFFFF_0003, 32'hFFFF_00FF, CHECK_MON_OVR, 1'b0);
     add("OVR_CAPTURE", 12'h200, REG_W1C, 1'b1, 32'h0, 32'h0000_000F, CHECK_NONE, 1'b1);
     add("FRAME_STATUS", 12'h204, REG_RO, 1'b1, 32'h0001_1000, '0, CHECK_NONE, 1'b1);
     add("DROP_COUNT", 12'h208, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
+    add("SCRUB_COUNT", 12'h20C, REG_CLEAR, 1'b1, 32'h0, 32'h0001_0001, CHECK_NONE, 1'b0);
+    // The monitor registers follow the traffic; their values come from the monitor model
+    add("LOOP_SUMMARY", 12'h210, REG_RO, 1'b1, 32'h0000_0008, '0, CHECK_NONE, 1'b1);
+    add("MON_STATUS", 12'h214, REG_RO, 1'b1, 32'h0000_0008, '0, CHECK_NONE, 1'b1);
+    add("MON_STUCK01", 12'h218, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
+    add("MON_STUCK23", 12'h21C, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
+    add("MON_MISSING", 12'h220, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
+    for (int c = 0; c < (gos ? 12 : 8); c++) begin
+      add($sformatf("LOOP_STATE%0d", c), 12'h240 + 12'(4 * c), REG_RO, 1'b1, 32'h0000_0C00, '0,
+          CHECK_NONE, 1'b0);
+    end
   endfunction
 
   static function int unsigned word_of(bit [elb_pkg::APB_ADDR_W-1:0] addr);
@@ -138,6 +172,20 @@ class elb_reg_model;
     foreach (regs[i]) if (regs[i].name == name) return regs[i].addr;
     $fatal(1, "elb_reg_model: no register %s", name);
     return '0;
+  endfunction
+
+  // Bits of a register that follow the health monitor rather than the register model
+  function bit [31:0] monitor_bits(string name);
+    case (name)
+      "ALARM": return 32'h0000_01F0;
+      "STATUS": return 32'h01F0_8000;
+      "CONV_STATUS": return 32'h0000_7E00;
+      "LOOP_SUMMARY": return 32'h0000_0008;
+      "MON_STATUS": return 32'hFFFF_0FFF;
+      "MON_STUCK01", "MON_STUCK23": return 32'h0FFF_0FFF;
+      "MON_MISSING": return 32'hFFFF_FFFF;
+      default: return 32'h0;
+    endcase
   endfunction
 
   // Resets
@@ -189,8 +237,59 @@ class elb_reg_model;
     return (current & ~mask) | (wdata & mask);
   endfunction
 
+  static function void add_field(ref elb_reg_field_t fields[$], input int unsigned lsb,
+                                 int unsigned width, longint unsigned low, longint unsigned high);
+    elb_reg_field_t field;
+    field.lsb = lsb;
+    field.width = width;
+    field.low = low;
+    field.high = high;
+    fields.push_back(field);
+  endfunction
+
+  // Fields of a configuration word with a legal range
+  static function void fields_of(elb_reg_check_e check, ref elb_reg_field_t fields[$]);
+    fields.delete();
+    case (check)
+      CHECK_FRAME_CFG: begin
+        add_field(fields, 0, 6, 1, 32);
+        add_field(fields, 16, 16, 1, 65535);
+      end
+      CHECK_EXPONENTS: begin
+        for (int t = 0; t < 3; t++) add_field(fields, 8 * t, 5, 12, 20);
+      end
+      CHECK_LOCK_CFG: begin
+        add_field(fields, 0, 8, 2, 255);
+        add_field(fields, 8, 8, 0, 255);
+        add_field(fields, 16, 8, 0, 255);
+        add_field(fields, 24, 8, 2, 255);
+      end
+      CHECK_RUNAWAY: add_field(fields, 0, 8, 1, 255);
+      CHECK_MON_CFG: begin
+        add_field(fields, 0, 4, 4, 8);
+        add_field(fields, 8, 4, 8, 15);
+        add_field(fields, 16, 8, 1, 255);
+      end
+      CHECK_MON_LEVEL: begin
+        add_field(fields, 0, 11, 0, 2047);
+        add_field(fields, 16, 8, 1, 255);
+      end
+      CHECK_MON_OVR: begin
+        add_field(fields, 0, 8, 1, 255);
+        add_field(fields, 16, 16, 1, 65535);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  static function longint unsigned field_value(bit [31:0] word, elb_reg_field_t field);
+    return longint'((word >> field.lsb) & ((32'd1 << field.width) - 32'd1));
+  endfunction
+
   // Clamps and legal ranges on the merged 32-bit value
   static function bit value_legal(elb_reg_check_e check, bit [31:0] merged);
+    elb_reg_field_t fields[$];
+    longint unsigned field;
     case (check)
       CHECK_GAIN: begin
         return merged >= 32'(elb_pkg::GAIN_MIN) && merged <= 32'(elb_pkg::GAIN_MAX);
@@ -201,10 +300,18 @@ class elb_reg_model;
       CHECK_SKEW: begin
         return $signed(merged) >= elb_pkg::SKEW_MIN && $signed(merged) <= elb_pkg::SKEW_MAX;
       end
-      CHECK_FRAME_CFG: begin
-        return merged[5:0] >= 1 && merged[5:0] <= 32 && merged[31:16] >= 1;
+      CHECK_NONE: return 1'b1;
+      default: begin
+        fields_of(check, fields);
+        foreach (fields[f]) begin
+          field = field_value(merged, fields[f]);
+          if (field < fields[f].low || field > fields[f].high) return 1'b0;
+        end
+        // The balance bound may not exceed the drop bound, which stays under N_lock
+        if (check == CHECK_LOCK_CFG && merged[15:8] > merged[23:16]) return 1'b0;
+        if (check == CHECK_LOCK_CFG && merged[23:16] >= merged[7:0]) return 1'b0;
+        return 1'b1;
       end
-      default: return 1'b1;
     endcase
   endfunction
 
@@ -224,11 +331,17 @@ class elb_reg_model;
   function void apply_write(bit [elb_pkg::APB_ADDR_W-1:0] addr, bit [31:0] wdata, bit [3:0] strb);
     elb_reg_info_t info;
     int unsigned   word;
+    bit [31:0]     strobed;
     if (!lookup(addr, info)) return;
     word = word_of(addr);
+    strobed = wdata & strobe_mask(strb);
     case (info.access)
       REG_RW:  value[word] = merge(value[word], wdata, strb) & info.write_mask;
-      REG_W1C: value[word] = value[word] & ~(wdata & strobe_mask(strb) & info.write_mask);
+      REG_W1C: value[word] = value[word] & ~(strobed & info.write_mask);
+      REG_CLEAR: begin
+        if (strobed[0]) value[word][15:0] = '0;
+        if (strobed[16]) value[word][31:16] = '0;
+      end
       default: ;
     endcase
   endfunction
@@ -241,11 +354,23 @@ class elb_reg_model;
     return 1'b0;
   endfunction
 
+  // Loop state of a coefficient whose loop has not stepped: the acquisition exponent of its type
+  function bit [31:0] loop_state(int unsigned coef);
+    bit [31:0] state;
+    bit [31:0] acquisition;
+    acquisition = value[word_of(12'h168)];
+    state = '0;
+    state[12:8] = acquisition[8*(coef/elb_pkg::SUBADCS)+:5];
+    return state;
+  endfunction
+
+  // Expected read value; bits in monitor_bits() are left to the monitor model
   function bit [31:0] read_value(bit [elb_pkg::APB_ADDR_W-1:0] addr);
     elb_reg_info_t info;
     if (!lookup(addr, info)) return '0;
     if (info.name == "STATUS") return expected_status();
     if (info.name == "CONV_STATUS") return expected_conv_status();
+    if (info.addr >= 12'h240) return loop_state((info.addr - 12'h240) >> 2);
     return value[word_of(addr)];
   endfunction
 
@@ -273,6 +398,7 @@ class elb_reg_model;
     if (sub_converters != 0) raise_alarm(elb_pkg::ALARM_OVER_RANGE);
   endfunction
 
+  // Interrupt from the alarms the model knows, without the monitor bits
   function bit expected_irq();
     return |(get("ALARM") & get("ALARM_MASK"));
   endfunction
@@ -290,6 +416,7 @@ class elb_reg_model;
     frame_locked = (state == 2'd2);
   endfunction
 
+  // The loops never lock in the register tests, so the lock fields read 0
   function bit [31:0] expected_conv_status();
     bit [31:0] conv_status;
     bit [31:0] frame_status;

@@ -20,6 +20,7 @@ class elb_regs_test;
   // alarm_irq may rise only while this is set
   bit                     irq_allowed;
   int unsigned            irq_violations;
+  int unsigned            irq_grace;
 
   // STATUS fields the model knows at the moment
   bit              [31:0] status_known;
@@ -34,6 +35,15 @@ class elb_regs_test;
   realtime                last_sys_edge;
   realtime                last_adc_edge;
 
+  // Monitor alarms: the edge of each bit's last clear, and the first edge from which an event
+  // must reach ALARM (the status copy after a reset absorbs earlier ones)
+  longint unsigned        monitor_clear_edge[MON_EVENTS];
+  longint unsigned        monitor_must_from;
+
+  // Edge at which the status copy was frozen by a converter reset
+  longint unsigned        held_edge;
+  bit                     held_by_conv_reset;
+
   function new(elb_env env);
     this.env = env;
     cfg = env.cfg;
@@ -43,9 +53,14 @@ class elb_regs_test;
     env.frame_model.set_variant(cfg.is_gos());
     irq_allowed = 1'b1;
     irq_violations = 0;
+    irq_grace = 0;
     status_known = '1;
     check_no_wait = 1'b1;
     conv_wait_max = 0;
+    foreach (monitor_clear_edge[k]) monitor_clear_edge[k] = 0;
+    monitor_must_from = 0;
+    held_edge = 0;
+    held_by_conv_reset = 1'b0;
   endfunction
 
   function void fail(string msg);
@@ -70,7 +85,12 @@ class elb_regs_test;
         sample.status = env.sys_vif.mon_cb.status;
         sample.alarm_irq = env.sys_vif.mon_cb.alarm_irq === 1'b1;
         // Flops started from a random state clear on the first edge under reset
-        if (env.sys_vif.mon_cb.alarm_irq === 1'b1 && !irq_allowed && samples.size() > 2) begin
+        // alarm_irq is registered, so a monitor alarm it may show holds for a few edges after
+        // a mask write that hides it
+        if (monitor_irq_may(edge_now())) irq_grace = 4;
+        else if (irq_grace != 0) irq_grace--;
+        if (env.sys_vif.mon_cb.alarm_irq === 1'b1 && !irq_allowed && samples.size() > 2 &&
+            irq_grace == 0) begin
           irq_violations++;
           if (irq_violations <= 5)
             fail($sformatf("alarm_irq high where no alarm may be raised, at %0t", $realtime));
@@ -80,6 +100,157 @@ class elb_regs_test;
       end
     join_none
   endtask
+
+  // Monitor alarms and status fields. The monitor raises its own alarms on the register
+  // tests' traffic (a ramp has stuck low bits in every sub-converter), so ALARM bits 4 to 8,
+  // the monitor fields of STATUS and CONV_STATUS and the monitor registers are checked against
+  // the monitor model over the edges an access may have seen, with the status copy's slack.
+  localparam longint unsigned MAILBOX_EDGES = 64;
+
+  function longint unsigned edge_now();
+    return conv.edge_time.size() == 0 ? 0 : conv.edge_time.size() - 1;
+  endfunction
+
+  function bit monitor_alarm_must(int unsigned kind, longint unsigned first);
+    longint unsigned low;
+    low = monitor_clear_edge[kind] > monitor_must_from ? monitor_clear_edge[kind] : monitor_must_from;
+    if (first <= low + MAILBOX_EDGES) return 1'b0;
+    return env.mon_model.events_between(kind, low + 1, first - MAILBOX_EDGES) != 0;
+  endfunction
+
+  function bit monitor_alarm_may(int unsigned kind, longint unsigned last);
+    longint unsigned low;
+    low = monitor_clear_edge[kind] > MAILBOX_EDGES ? monitor_clear_edge[kind] - MAILBOX_EDGES : 0;
+    return env.mon_model.events_between(kind, low, last + 1) != 0;
+  endfunction
+
+  function bit monitor_irq_may(longint unsigned last);
+    bit [31:0] mask;
+    mask = model.get("ALARM_MASK");
+    for (int unsigned kind = 0; kind < MON_EVENTS; kind++)
+      if (mask[ALARM_DEAD+kind] && monitor_alarm_may(kind, last)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit monitor_irq_must(longint unsigned first);
+    bit [31:0] mask;
+    mask = model.get("ALARM_MASK");
+    for (int unsigned kind = 0; kind < MON_EVENTS; kind++)
+      if (mask[ALARM_DEAD+kind] && monitor_alarm_must(kind, first)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every monitor alarm bit counts as cleared at this edge
+  function void clear_monitor_alarms(bit [31:0] cleared);
+    for (int unsigned kind = 0; kind < MON_EVENTS; kind++)
+      if (cleared[ALARM_DEAD+kind]) monitor_clear_edge[kind] = edge_now();
+  endfunction
+
+  // Gate, conditions, any stuck bit, any missing code after an edge
+  function bit [5:0] monitor_fields(longint unsigned edge_number);
+    elb_mon_cycle_t cycle;
+    cycle = env.mon_model.cycle_after(edge_number);
+    return {|env.mon_model.missing_after(edge_number), |env.mon_model.stuck_after(edge_number),
+            cycle.conditions, cycle.gate};
+  endfunction
+
+  // Monitor fields of STATUS or CONV_STATUS as carried by the status copy
+  function void check_copied_fields(string what, bit [5:0] seen, longint unsigned first,
+                                    longint unsigned last);
+    longint unsigned low;
+    longint unsigned high;
+    bit found;
+    if (model.copy_held && !held_by_conv_reset && seen == 6'd0) return;
+    if (model.copy_held && held_by_conv_reset) begin
+      low  = held_edge;
+      high = held_edge + 4;
+    end else begin
+      low  = first;
+      high = last;
+    end
+    low   = low > MAILBOX_EDGES ? low - MAILBOX_EDGES : 0;
+    found = 1'b0;
+    for (longint unsigned e = low; e <= high && !found; e++) if (monitor_fields(e) == seen) found = 1'b1;
+    if (!found)
+      fail($sformatf("%s: monitor fields %b (missing, stuck, fs/4, over-range rate, dead, gate), model %b",
+                     what, seen, monitor_fields(high)));
+  endfunction
+
+  // Monitor part of a read, edges first..last being those the access may have sampled
+  function void check_monitor_read(string name, string what, bit [31:0] rdata,
+                                   longint unsigned first, longint unsigned last);
+    bit [31:0] expected;
+    bit found;
+    int unsigned leaky_low;
+    int unsigned leaky_high;
+    bit [SUBADCS-1:0][SAMPLE_W-1:0] stuck;
+    case (name)
+      "ALARM": begin
+        for (int unsigned kind = 0; kind < MON_EVENTS; kind++) begin
+          if (monitor_alarm_must(kind, first) && !rdata[ALARM_DEAD+kind])
+            fail($sformatf("%s: monitor alarm bit %0d clear after a model event", what,
+                           ALARM_DEAD + kind));
+          if (rdata[ALARM_DEAD+kind] && !monitor_alarm_may(kind, last))
+            fail($sformatf("%s: monitor alarm bit %0d set with no model event", what,
+                           ALARM_DEAD + kind));
+        end
+      end
+      "STATUS":
+      check_copied_fields(what, {rdata[STATUS_MISSING], rdata[STATUS_STUCK],
+                                 rdata[STATUS_FS4:STATUS_DEAD], rdata[STATUS_GATE]}, first, last);
+      "CONV_STATUS": check_copied_fields(what, rdata[14:9], first, last);
+      "LOOP_SUMMARY": begin
+        found = 1'b0;
+        for (longint unsigned e = first; e <= last; e++)
+          if (rdata[3] == env.mon_model.gate_after(e)) found = 1'b1;
+        if (!found) fail($sformatf("%s: gate %0b, model %0b", what, rdata[3],
+                                   env.mon_model.gate_after(last)));
+      end
+      "MON_STATUS": begin
+        found = 1'b0;
+        for (longint unsigned e = first; e <= last; e++) begin
+          expected = env.mon_model.mon_status_after(e);
+          if (rdata[15:0] == expected[15:0]) found = 1'b1;
+        end
+        // The leaky counter may trail its beat by a few edges
+        leaky_low  = 32'hFFFF_FFFF;
+        leaky_high = 0;
+        for (longint unsigned e = (first > 4 ? first - 4 : 0); e <= last; e++) begin
+          expected = env.mon_model.mon_status_after(e);
+          if (expected[31:16] < leaky_low) leaky_low = expected[31:16];
+          if (expected[31:16] > leaky_high) leaky_high = expected[31:16];
+        end
+        if (!found || rdata[31:16] < leaky_low || rdata[31:16] > leaky_high)
+          fail($sformatf("%s: 0x%08h, model 0x%08h (leaky %0d to %0d)", what, rdata,
+                         env.mon_model.mon_status_after(last), leaky_low, leaky_high));
+      end
+      "MON_STUCK01", "MON_STUCK23": begin
+        found = 1'b0;
+        for (longint unsigned e = first; e <= last; e++) begin
+          stuck = env.mon_model.stuck_after(e);
+          expected = (name == "MON_STUCK01") ? {4'd0, stuck[1], 4'd0, stuck[0]} :
+              {4'd0, stuck[3], 4'd0, stuck[2]};
+          if (rdata == expected) found = 1'b1;
+        end
+        if (!found) fail($sformatf("%s: 0x%08h, model 0x%08h", what, rdata, expected));
+      end
+      "MON_MISSING": begin
+        found = 1'b0;
+        for (longint unsigned e = first; e <= last; e++)
+          if (rdata == 32'(env.mon_model.missing_after(e))) found = 1'b1;
+        if (!found) fail($sformatf("%s: 0x%08h, model 0x%08h", what, rdata,
+                                   32'(env.mon_model.missing_after(last))));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A system reset clears every alarm; the status copy starts again once the domains link
+  function void note_sys_reset();
+    model.reset_sys();
+    held_by_conv_reset = 1'b0;
+    clear_monitor_alarms(32'h0000_01F0);
+  endfunction
 
   function bit sample_at(realtime t, output elb_sys_sample_t sample);
     for (int i = samples.size() - 1; i >= 0; i--) begin
@@ -150,6 +321,9 @@ class elb_regs_test;
     bit [31:0] expected;
     bit expected_error;
     bit mapped;
+    bit [31:0] monitor;
+    longint unsigned first_edge;
+    longint unsigned last_edge;
 
     mapped = model.lookup(addr, info);
     if (what == "") what = mapped ? info.name : $sformatf("unmapped 0x%03h", addr);
@@ -169,20 +343,27 @@ class elb_regs_test;
     end
     if (item.slverr) return;
 
+    first_edge = conv.first_edge_after(item.start_time);
+    if (first_edge > 0) first_edge--;
+    last_edge = conv.last_edge_before(item.ready_time);
+    if (last_edge < first_edge) last_edge = first_edge;
+    monitor = mapped ? model.monitor_bits(info.name) : 32'h0;
+    if (monitor != 0) check_monitor_read(info.name, $sformatf("read %s", what), item.rdata,
+                                         first_edge, last_edge);
     if (mapped && info.name == "STATUS") begin
       sys_cycles(1);
       if (!sample_at(item.ready_time, sample)) fail("STATUS: no port sample at the read edge");
       else if (item.rdata != sample.status)
         fail($sformatf(
              "STATUS read 0x%08h, status port 0x%08h at the same edge", item.rdata, sample.status));
-      if ((item.rdata & status_known) != (expected & status_known))
+      if ((item.rdata & status_known & ~monitor) != (expected & status_known & ~monitor))
         fail($sformatf(
              "STATUS read 0x%08h, expected 0x%08h under mask 0x%08h",
              item.rdata,
              expected,
-             status_known
+             status_known & ~monitor
              ));
-    end else if (item.rdata != expected) begin
+    end else if ((item.rdata & ~monitor) != (expected & ~monitor)) begin
       fail($sformatf("read %s at 0x%03h: 0x%08h, expected 0x%08h", what, addr, item.rdata, expected
            ));
     end
@@ -208,6 +389,9 @@ class elb_regs_test;
     item.strb = strb;
     item.prot = random_prot();
     apb.access(item);
+    if ($test$plusargs("REGS_TRACE"))
+      $display("%0t write %s 0x%03h data 0x%08h strobes %04b: pslverr %0b (model %0b), from %0t",
+               $realtime, what, addr, data, strb, item.slverr, expected_error, item.start_time);
     check_access(item, $sformatf("write %s", what));
     if (item.slverr != expected_error) begin
       fail($sformatf(
@@ -223,6 +407,7 @@ class elb_regs_test;
     if (!expected_error && !item.slverr) begin
       model.apply_write(addr, data, strb);
       notify_models(addr, merged, strb, item);
+      if (mapped && info.name == "ALARM") clear_monitor_alarms(data & model.strobe_mask(strb));
     end
   endtask
 
@@ -247,13 +432,22 @@ class elb_regs_test;
       fail($sformatf("read 0x%03h did not finish", addr));
   endtask
 
+  // Interrupt against the model; a monitor alarm that may or may not have arrived leaves
+  // either value allowed
   task check_irq(string what);
-    bit expected;
+    bit must;
+    bit may;
+    bit seen;
     sys_cycles(4);
-    expected = model.expected_irq();
-    if (samples.size() == 0) fail($sformatf("%s: no alarm_irq sample", what));
-    else if (samples[samples.size()-1].alarm_irq != expected)
-      fail($sformatf("%s: alarm_irq %0b, expected %0b", what, !expected, expected));
+    must = model.expected_irq() || monitor_irq_must(edge_now());
+    may  = must || monitor_irq_may(edge_now());
+    if (samples.size() == 0) begin
+      fail($sformatf("%s: no alarm_irq sample", what));
+    end else begin
+      seen = samples[samples.size()-1].alarm_irq;
+      if (seen != must && seen != may)
+        fail($sformatf("%s: alarm_irq %0b, expected %0b", what, seen, must));
+    end
   endtask
 
   task check_all(string what = "");
@@ -275,6 +469,9 @@ class elb_regs_test;
     end while (!data[STATUS_CONV_READY] || slverr);
     if (tries > 200) fail($sformatf("%s: converter side never reported ready", what));
     model.conv_linked();
+    held_by_conv_reset = 1'b0;
+    // Events before the first status copy after a reset may be absorbed by it
+    monitor_must_from = edge_now();
     // Let the status copy settle
     sys_cycles(40);
   endtask
@@ -413,6 +610,10 @@ class elb_regs_test;
   // Converter reset: registers and coefficients back to reset values from the next beat
   task assert_adc_reset();
     env.set_adc_reset(1'b1);
+    if (!model.copy_held) begin
+      held_edge = edge_now();
+      held_by_conv_reset = 1'b1;
+    end
     model.reset_conv();
     model.conv_ready = 1'b0;
     env.ref_model.add_switch(conv.first_edge_after($realtime), elb_ref_model::identity(),
@@ -438,7 +639,7 @@ class elb_regs_test;
     pin_delay(1, 12000);
     env.set_adc_reset(1'b0);
     pin_delay(1, 12000);
-    model.reset_sys();
+    note_sys_reset();
     model.conv_ready = 1'b0;
     item = first_access($urandom_range(0, 1));
     release_with_access(1'b0, item);
@@ -473,7 +674,12 @@ class elb_regs_test;
           return {16'($urandom_range(0, 3)), 10'($urandom), 6'($urandom_range(0, 63))};
         return $urandom;
       end
-      default: return $urandom;
+      CHECK_NONE: return $urandom;
+      default: begin
+        if (choice < 6) return legal_config(info.check);
+        if (choice < 9) return config_edge(info.check);
+        return $urandom;
+      end
     endcase
     case (choice)
       0: return 32'(low);
@@ -483,6 +689,59 @@ class elb_regs_test;
       4: return $urandom;
       default: return 32'($urandom_range(0, high - low) + low);
     endcase
+  endfunction
+
+  // Random legal value of a configuration word, with noise in the ignored bits
+  function bit [31:0] legal_config(elb_reg_check_e check);
+    elb_reg_field_t fields[$];
+    bit [31:0] value;
+    longint unsigned field;
+    longint unsigned mask;
+    model.fields_of(check, fields);
+    value = $urandom;
+    foreach (fields[f]) begin
+      mask  = (longint'(1) << fields[f].width) - 1;
+      field = longint'($urandom_range(int'(fields[f].high - fields[f].low))) + fields[f].low;
+      value = value & ~32'(mask << fields[f].lsb) | 32'(field << fields[f].lsb);
+    end
+    // Balance bound within the drop bound
+    if (check == CHECK_LOCK_CFG && value[15:8] > value[23:16])
+      value = {value[31:24], value[15:8], value[23:16], value[7:0]};
+    return value;
+  endfunction
+
+  // A legal value with one field moved to or just past an end of its range
+  function bit [31:0] config_edge(elb_reg_check_e check);
+    elb_reg_field_t fields[$];
+    bit [31:0] value;
+    elb_reg_field_t field;
+    longint unsigned choice;
+    value = legal_config(check);
+    model.fields_of(check, fields);
+    field = fields[$urandom_range(fields.size() - 1)];
+    case ($urandom_range(3))
+      0: choice = field.low;
+      1: choice = field.high;
+      2: choice = field.low - 1;
+      default: choice = field.high + 1;
+    endcase
+    choice &= (longint'(1) << field.width) - 1;
+    value = value & ~32'(((longint'(1) << field.width) - 1) << field.lsb) | 32'(choice << field.lsb);
+    return value;
+  endfunction
+
+  // A random write that leaves the coefficients where they are: a loop may be enabled only
+  // while it is held, so nothing steps under the register tests
+  function void pick_write(elb_reg_info_t info, output bit [31:0] data, output bit [3:0] strb);
+    bit [31:0] merged;
+    data = pick_value(info);
+    strb = pick_strobes();
+    if (info.name != "LOOP_CTRL") return;
+    merged = model.merge(model.read_value(info.addr), data, strb);
+    if ((merged[2:0] & ~merged[10:8]) != 0) begin
+      strb = 4'hF;
+      data[10:8] = data[10:8] | data[2:0];
+    end
   endfunction
 
   static function bit [3:0] pick_strobes();
@@ -526,6 +785,8 @@ class elb_regs_test;
   task test_rw_random();
     elb_reg_info_t info;
     int unsigned   count;
+    bit [31:0]     data;
+    bit [3:0]      strb;
     bring_up();
     count = 600;
     for (int unsigned n = 0; n < count; n++) begin
@@ -535,7 +796,8 @@ class elb_regs_test;
       if ($urandom_range(0, 2) == 0) begin
         read_check(alias_of(info.addr));
       end else begin
-        write_check(alias_of(info.addr), pick_value(info), pick_strobes());
+        pick_write(info, data, strb);
+        write_check(alias_of(info.addr), data, strb);
         if (info.name == "ALARM_MASK") check_irq("mask write");
         read_check(alias_of(info.addr));
       end
@@ -657,6 +919,67 @@ class elb_regs_test;
       read_check(coefficient);
     end
 
+    // Configuration words: each field at and past both ends of its range, noise in the
+    // ignored bits, and byte writes whose merged word leaves a range
+    phase("configuration word limits");
+    foreach (model.regs[i]) begin
+      elb_reg_info_t info;
+      elb_reg_field_t fields[$];
+      bit [31:0] base;
+      longint unsigned candidates[$];
+      longint unsigned field_mask;
+      info = model.regs[i];
+      if (info.check == CHECK_NONE || info.check == CHECK_FRAME_CFG || info.check == CHECK_GAIN ||
+          info.check == CHECK_OFFSET || info.check == CHECK_SKEW)
+        continue;
+      model.fields_of(info.check, fields);
+      foreach (fields[f]) begin
+        field_mask = (longint'(1) << fields[f].width) - 1;
+        candidates = '{fields[f].low, fields[f].high, fields[f].low + 1, fields[f].high - 1};
+        if (fields[f].low > 0) candidates.push_back(fields[f].low - 1);
+        if (fields[f].high < field_mask) candidates.push_back(fields[f].high + 1);
+        if (fields[f].high < field_mask) candidates.push_back(field_mask);
+        candidates.push_back(0);
+        foreach (candidates[c]) begin
+          base = legal_config(info.check);
+          base = base & ~32'(field_mask << fields[f].lsb) |
+              32'((candidates[c] & field_mask) << fields[f].lsb);
+          write_check(info.addr, base, 4'hF, $sformatf("%s field %0d = %0d", info.name,
+                                                       fields[f].lsb, candidates[c]));
+          read_check(info.addr);
+        end
+      end
+      for (int b = 0; b < 4; b++) begin
+        write_check(info.addr, 32'hFFFF_FFFF, 4'(1 << b));
+        read_check(info.addr);
+        write_check(info.addr, 32'h0000_0000, 4'(1 << b));
+        read_check(info.addr);
+      end
+      write_check(info.addr, $urandom, 4'h0);
+      read_check(info.addr);
+      write_check(info.addr, info.reset_value | ~info.write_mask);
+      read_check(info.addr);
+    end
+    // Balance bound against drop bound
+    write_check(REG_LOCK_CFG, 32'h1008_0820, 4'hF, "LOCK_CFG B = drop bound");
+    write_check(REG_LOCK_CFG, 32'h1007_0820, 4'hF, "LOCK_CFG B > drop bound");
+    write_check(REG_LOCK_CFG, 32'h1000_0020, 4'hF, "LOCK_CFG B = 0, drop bound 0");
+    write_check(REG_LOCK_CFG, 32'h00FF_0000, 4'b0010, "LOCK_CFG B raised past the drop bound");
+    read_check(REG_LOCK_CFG);
+    write_check(REG_LOCK_CFG, 32'h1018_0420);
+    // Loop control: enables and holds only, with a held loop so nothing steps
+    write_check(REG_LOOP_CTRL, 32'hFFFF_FFFF);
+    read_check(REG_LOOP_CTRL);
+    for (int c = 0; c < (cfg.is_gos() ? 12 : 8); c++) read_check(REG_LOOP_STATE0 + 12'(4 * c));
+    write_check(REG_LOOP_CTRL, 32'h0000_F8F8);
+    read_check(REG_LOOP_CTRL);
+    write_check(REG_LOOP_CTRL, 32'h0000_0000);
+    read_check(REG_LOOP_CTRL);
+    // The acquisition exponent shows in every coefficient's loop state
+    write_check(REG_LOOP_ACQ, 32'h0014_100D);
+    for (int c = 0; c < (cfg.is_gos() ? 12 : 8); c++) read_check(REG_LOOP_STATE0 + 12'(4 * c));
+    write_check(REG_LOOP_ACQ, 32'h000D_0C0C);
+
     // FRAME_CFG length and block count limits
     foreach (lengths[l]) begin
       foreach (blocks[m]) begin
@@ -674,7 +997,7 @@ class elb_regs_test;
     read_check(REG_FRAME_CFG);
 
     // ALARM_MASK upper bits read zero
-    write_check(REG_ALARM_MASK, 32'hFFFF_FFF0);
+    write_check(REG_ALARM_MASK, 32'hFFFF_F800);
     check_irq("mask upper bits");
     read_check(REG_ALARM_MASK);
     write_check(REG_ALARM_MASK, 32'hFFFF_FFFF, 4'b0001);
@@ -1016,7 +1339,7 @@ class elb_regs_test;
                conv.first_edge_after(reset_time), conv.next_beat());
     end else begin
       env.set_sys_reset(1'b1);
-      model.reset_sys();
+      note_sys_reset();
       model.conv_ready = 1'b0;
       sys_cycles($urandom_range(1, 20));
       item = first_access($urandom_range(0, 1));
@@ -1156,7 +1479,7 @@ class elb_regs_test;
       // Assert, try accesses that must not complete, release at a random phase
       pin_delay(1, 10000);
       env.set_sys_reset(1'b1);
-      model.reset_sys();
+      note_sys_reset();
       // alarm_irq clears with the reset; the edge that meets the reset still samples it high
       sys_cycles(1);
       irq_allowed = 1'b0;
@@ -1223,7 +1546,7 @@ class elb_regs_test;
       pin_delay(1, 9000);
       env.set_sys_reset(1'b1);
       irq_allowed = 1'b0;
-      model.reset_sys();
+      note_sys_reset();
       model.conv_ready = 1'b0;
       item = '{default: 0};
       item.addr = next_addr;
@@ -1288,7 +1611,7 @@ class elb_regs_test;
           env.set_sys_reset(1'b0);
         end
       join
-      model.reset_sys();
+      note_sys_reset();
       model.conv_ready = 1'b0;
       wait_conv_ready("system reset during a write");
       read_raw(addr, data, slverr);
@@ -1320,9 +1643,10 @@ class elb_regs_test;
       case (info.check)
         CHECK_GAIN: value = $urandom_range(GAIN_MIN, GAIN_MAX);
         CHECK_OFFSET: value = 32'($urandom_range(0, 2 * OFFSET_MAX) - OFFSET_MAX);
-        default: value = 32'($urandom_range(0, 2 * SKEW_MAX) - SKEW_MAX);
+        CHECK_SKEW: value = 32'($urandom_range(0, 2 * SKEW_MAX) - SKEW_MAX);
+        default: value = legal_config(info.check);
       endcase
-    end while (value == info.reset_value);
+    end while ((value & info.write_mask) == info.reset_value);
     return value;
   endfunction
 

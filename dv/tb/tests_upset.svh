@@ -2,8 +2,9 @@
 //
 // This file is read twice. Inside elb_tb_pkg it gives the site registry and the tests.
 // At file scope, with ELB_UPSET_TAPS defined, it gives tap modules bound into every
-// elb_tmr_reg and every reset synchronizer. Each tap registers its own path, so a
-// test picks its targets by path without a table of instance names.
+// elb_tmr_reg, every store word (elb_tmr_word), every synchronizer and every reset
+// synchronizer. Each tap registers its own path, so a test picks its targets by path
+// without a table of instance names.
 
 `ifdef ELB_UPSET_TAPS
 
@@ -46,6 +47,58 @@ module elb_upset_tmr_tap #(
         1: release u_copy_b.value_q;
         default: release u_copy_c.value_q;
       endcase
+      upset_done++;
+    end
+  end
+endmodule
+
+// Store word upset: each copy's value_q is forced to its value XOR a mask, or to a given
+// value, for one clock. A store word holds its copies, so the flip stays until a write or
+// the scrubber repairs it. The copies are published for the scrub checks.
+module elb_upset_word_tap #(
+    parameter int unsigned WIDTH = 1
+) (
+    input logic clk
+);
+  import elb_tb_pkg::*;
+
+  int id;
+  bit ready;
+  logic [WIDTH-1:0] next_a;
+  logic [WIDTH-1:0] next_b;
+  logic [WIDTH-1:0] next_c;
+
+  initial begin
+    id = upset_register($sformatf("%m"), WIDTH, UPSET_WORD);
+    ready = 1'b1;
+  end
+
+  always @(u_copy_a.value_q, u_copy_b.value_q, u_copy_c.value_q, ready) begin
+    if (ready) begin
+      upset_word_copy_a[id] = 32'(u_copy_a.value_q);
+      upset_word_copy_b[id] = 32'(u_copy_b.value_q);
+      upset_word_copy_c[id] = 32'(u_copy_c.value_q);
+    end
+  end
+
+  always begin
+    @(upset_go);
+    if (upset_target == id) begin
+      @(posedge clk);
+      #1;
+      next_a = word_upset_force[0] ? WIDTH'(word_upset_value[0]) :
+          u_copy_a.value_q ^ WIDTH'(word_upset_xor[0]);
+      next_b = word_upset_force[1] ? WIDTH'(word_upset_value[1]) :
+          u_copy_b.value_q ^ WIDTH'(word_upset_xor[1]);
+      next_c = word_upset_force[2] ? WIDTH'(word_upset_value[2]) :
+          u_copy_c.value_q ^ WIDTH'(word_upset_xor[2]);
+      force u_copy_a.value_q = next_a;
+      force u_copy_b.value_q = next_b;
+      force u_copy_c.value_q = next_c;
+      @(negedge clk);
+      release u_copy_a.value_q;
+      release u_copy_b.value_q;
+      release u_copy_c.value_q;
       upset_done++;
     end
   end
@@ -139,6 +192,7 @@ module stream_tb_adc_clock_tap;
 endmodule
 
 bind elb_tmr_reg elb_upset_tmr_tap #(.WIDTH(WIDTH)) u_upset_tap (.clk(clk));
+bind elb_tmr_word elb_upset_word_tap #(.WIDTH(WIDTH)) u_upset_word_tap (.clk(clk));
 bind elb_reset_sync elb_upset_reset_tap u_upset_tap (.clk(clk));
 bind elb_sync elb_upset_sync_tap #(.WIDTH(WIDTH)) u_upset_sync_tap (.clk(clk));
 bind tb_elb_tiadc stream_tb_adc_clock_tap u_stream_tb_adc_clock_tap ();
@@ -148,7 +202,8 @@ bind tb_elb_tiadc stream_tb_adc_clock_tap u_stream_tb_adc_clock_tap ();
 typedef enum int {
   UPSET_TMR,
   UPSET_RESET_SYNC,
-  UPSET_SYNC
+  UPSET_SYNC,
+  UPSET_WORD
 } upset_kind_e;
 
 // Site registry, filled by the taps at time zero
@@ -164,6 +219,15 @@ int unsigned upset_done;
 logic upset_old_bit;
 int unsigned upset_missed;
 event upset_go;
+
+// Store words: per-copy flip masks or forced values of the next request, and every word's
+// copies as they stand, by site
+bit [31:0] word_upset_xor[3];
+bit word_upset_force[3];
+bit [31:0] word_upset_value[3];
+bit [31:0] upset_word_copy_a[int];
+bit [31:0] upset_word_copy_b[int];
+bit [31:0] upset_word_copy_c[int];
 
 function automatic int upset_register(string path, int unsigned width, upset_kind_e kind);
   upset_paths.push_back(path);
@@ -184,6 +248,34 @@ task automatic upset_inject(int site, int unsigned copy, int unsigned bit_index)
   for (int unsigned wait_steps = 0; wait_steps < 100 && upset_done == count_before; wait_steps++)
     #5ns;
   upset_target = -1;
+endtask
+
+// One request to a store word tap: each copy flipped by its mask (all-zero leaves it)
+task automatic word_upset(int site, bit [31:0] xor_a, bit [31:0] xor_b, bit [31:0] xor_c);
+  int unsigned count_before;
+  word_upset_xor = '{xor_a, xor_b, xor_c};
+  word_upset_force = '{1'b0, 1'b0, 1'b0};
+  count_before = upset_done;
+  upset_target = site;
+  ->upset_go;
+  for (int unsigned wait_steps = 0; wait_steps < 100 && upset_done == count_before; wait_steps++)
+    #5ns;
+  upset_target = -1;
+endtask
+
+// All three copies of a store word set to one value, so the scrubber sees no disagreement
+task automatic word_force_all(int site, bit [31:0] value);
+  int unsigned count_before;
+  word_upset_xor = '{32'd0, 32'd0, 32'd0};
+  word_upset_force = '{1'b1, 1'b1, 1'b1};
+  word_upset_value = '{value, value, value};
+  count_before = upset_done;
+  upset_target = site;
+  ->upset_go;
+  for (int unsigned wait_steps = 0; wait_steps < 100 && upset_done == count_before; wait_steps++)
+    #5ns;
+  upset_target = -1;
+  word_upset_force = '{1'b0, 1'b0, 1'b0};
 endtask
 
 function automatic bit stream_tb_contains(string text, string word);
@@ -296,6 +388,8 @@ task automatic upset_register_traffic(elb_regs_test regs, ref bit running,
                                       output int unsigned accesses);
   elb_reg_info_t targets[$];
   elb_reg_info_t info;
+  bit [31:0] data;
+  bit [3:0] strb;
   accesses = 0;
   foreach (regs.model.regs[i]) begin
     info = regs.model.regs[i];
@@ -307,8 +401,8 @@ task automatic upset_register_traffic(elb_regs_test regs, ref bit running,
     if (info.name == "FRAME_CFG" || $urandom_range(2) == 0) begin
       regs.read_check(regs.alias_of(info.addr));
     end else begin
-      regs.write_check(regs.alias_of(info.addr), regs.pick_value(info),
-                       regs.pick_strobes());
+      regs.pick_write(info, data, strb);
+      regs.write_check(regs.alias_of(info.addr), data, strb);
       regs.read_check(regs.alias_of(info.addr));
       accesses++;
     end
