@@ -55,7 +55,7 @@ class elb_env;
     apb = new(apb_vif);
     reg_model = new(cfg.is_gos());
     mon_model = new(cfg, adc_vif, probe_vif);
-    lms_model = new(cfg);
+    lms_model = new(cfg, conv, ref_model, mon_model, adc_vif, probe_vif);
     record_ram_writes = 1'b0;
     errors = 0;
     adc_reset_seen = 1'b0;
@@ -91,6 +91,7 @@ class elb_env;
     axis.run();
     apb.start();
     mon_model.run();
+    lms_model.run();
     fork
       feed_frame_model();
       watch_adc_reset();
@@ -197,12 +198,14 @@ class elb_env;
     if (idle < idle_cycles) fail("env: stream never went idle");
   endtask
 
-  // One register write; a coefficient word that was accepted goes to the datapath model
+  // One register write; a coefficient word that was accepted goes to the datapath model. With
+  // the loop model active, the model takes every write from the store probe instead.
   task write_reg(bit [APB_ADDR_W-1:0] addr, bit [31:0] data, output bit slverr);
     elb_apb_access_t item;
     int unsigned word;
     apb.write(addr, data, slverr);
     item = apb.last();
+    if (lms_model.active) return;
     if (!slverr && !item.aborted && addr >= REG_CONV_BASE && addr < REG_SNAP_GAIN0) begin
       word = (addr - REG_CONV_BASE) >> 2;
       sb.expect_coef_write(word, data, item.start_time, item.ready_time);
@@ -218,11 +221,12 @@ class elb_env;
     int unsigned failures;
     failures = sb.finish(conv.beats_driven());
     $display("scoreboard: %s", sb.summary());
+    if (lms_model.active) $display("loop model: %s", lms_model.summary());
     return failures;
   endfunction
 
   function int unsigned failures();
-    return errors + sb.errors + axis.protocol_errors + apb.protocol_errors;
+    return errors + sb.errors + axis.protocol_errors + apb.protocol_errors + lms_model.errors;
   endfunction
 
 endclass

@@ -607,8 +607,9 @@ class elb_frame_model;
     return 1'b1;
   endfunction
 
-  // The FIFO was emptied by a reset, with the converter at from_beat. After a system
-  // reset tvalid is low, so no block from before it may follow.
+  // The FIFO was emptied by a reset, and from_beat is the oldest beat that reached the
+  // write side after it. After a system reset tvalid is low, so no block from before it
+  // may follow.
   function void flush(longint unsigned from_beat);
     flush_keeps_head = 1'b0;
     open_flush(from_beat);

@@ -27,6 +27,9 @@ class elb_ref_model;
   tb_coef_t initial_set;
   elb_coef_event events[$];
 
+  // Events placed from an access window; without any, every switch beat is known
+  int unsigned windowed_events;
+
   // Results of the last resolve
   int unsigned unresolvable;
   int unsigned unique_switches;
@@ -37,6 +40,7 @@ class elb_ref_model;
     this.cfg = cfg;
     this.conv = conv;
     initial_set = identity();
+    windowed_events = 0;
     unresolvable = 0;
     unique_switches = 0;
     ambiguous_switches = 0;
@@ -86,6 +90,7 @@ class elb_ref_model;
     ev.resolved = 1'b0;
     ev.switch_beat = ev.low;
     ev.what = what == "" ? $sformatf("word %0d <= 0x%08h", word, value) : what;
+    windowed_events++;
     add_event(ev);
   endfunction
 
@@ -114,6 +119,20 @@ class elb_ref_model;
   // and as not yet done inside it, where only resolve() decides.
   function tb_coef_t coef_of(longint unsigned beat);
     tb_coef_t set;
+    int low;
+    int high;
+    int middle;
+    // Known switch beats are in order, so the last one at or before the beat is found by halving
+    if (windowed_events == 0) begin
+      low  = 0;
+      high = events.size();
+      while (low < high) begin
+        middle = (low + high) / 2;
+        if (events[middle].switch_beat > beat) high = middle;
+        else low = middle + 1;
+      end
+      return low == 0 ? initial_set : events[low-1].set_after;
+    end
     set = initial_set;
     foreach (events[j]) begin
       if (events[j].resolved ? events[j].switch_beat > beat : events[j].high > beat) break;

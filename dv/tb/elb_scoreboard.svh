@@ -147,9 +147,13 @@ class elb_scoreboard;
     end
   endfunction
 
-  // System reset: the FIFO is emptied from the current converter beat on
+  // System reset: the FIFO is emptied. The datapath keeps running, so the beats already in
+  // it reach the write side after a short reset has ended, and a frame start sampled up to
+  // latency - 1 edges before the reset may be the first block written afterwards.
   function void stream_reset();
-    frame.flush(conv.vif.edge_count);
+    longint unsigned in_flight;
+    in_flight = longint'(cfg.latency() - 1);
+    frame.flush(conv.vif.edge_count > in_flight ? conv.vif.edge_count - in_flight : 0);
   endfunction
 
   local function string lane_diff(tb_out_beat_t seen, tb_out_beat_t expected);

@@ -1,5 +1,641 @@
 // Top-level tests of the estimator
 
+// Register access that must succeed, retried while the converter side links up
+task automatic lms_tb_write(elb_env env, bit [APB_ADDR_W-1:0] addr, bit [31:0] value);
+  bit slverr;
+  slverr = 1'b1;
+  for (int unsigned attempt = 0; attempt < 8 && slverr; attempt++) begin
+    env.write_reg(addr, value, slverr);
+    if (slverr) env.wait_adc(64);
+  end
+  if (slverr) env.fail($sformatf("lms: write of 0x%08h to 0x%03h refused", value, addr));
+endtask
+
+task automatic lms_tb_read(elb_env env, bit [APB_ADDR_W-1:0] addr, output bit [31:0] value);
+  bit slverr;
+  env.read_reg(addr, value, slverr);
+  if (slverr) env.fail($sformatf("lms: read of 0x%03h returned pslverr", addr));
+endtask
+
+function automatic bit [31:0] lms_tb_ctrl(bit [2:0] enable, bit [2:0] hold = 3'b000);
+  bit [31:0] value;
+  value = '0;
+  value[LOOP_CTRL_ENABLE_LSB+:3] = enable;
+  value[LOOP_CTRL_HOLD_LSB+:3] = hold;
+  return value;
+endfunction
+
+function automatic bit [2:0] lms_tb_all_types(elb_env env);
+  return env.cfg.is_gos() ? 3'b111 : 3'b011;
+endfunction
+
+function automatic bit [APB_ADDR_W-1:0] lms_tb_coef_addr(int c);
+  return REG_CONV_BASE + APB_ADDR_W'(4 * coef_index(c));
+endfunction
+
+function automatic string lms_tb_type_name(int t);
+  case (t)
+    LOOP_OFFSET: return "offset";
+    LOOP_GAIN: return "gain";
+    default: return "skew";
+  endcase
+endfunction
+
+// Multitone at -6 dBFS composite peak with the mismatch already set, the model in charge of the
+// coefficient timeline, and the stream at full rate from frame lock on
+task automatic lms_tb_setup(elb_env env, int unsigned tones = 7, bit start_stream = 1'b1);
+  env.lms_model.active = 1'b1;
+  env.frame_model.set_variant(env.cfg.is_gos());
+  // Zero tones keeps a multitone the test has set up itself
+  if (tones != 0) env.conv.set_multitone(tones, -6.0);
+  env.power_up();
+  env.cfg.block_len = 16;
+  env.cfg.blocks_per_frame = 1;
+  env.sb.drops_forbidden = 1'b1;
+  stream_tb_ready(env, 100);
+  if (start_stream) begin
+    void'(stream_tb_start_train(env, 16));
+    stream_tb_wait_lock(env, 400);
+  end
+  lms_tb_wait_gate_down(env);
+endtask
+
+// The monitor gate is up after reset. The loops are started once it has been down a while, so
+// the edge on which it first falls, which is the monitor's business, does not shift every window.
+task automatic lms_tb_wait_gate_down(elb_env env, int unsigned clear_edges = 64);
+  int unsigned down;
+  longint unsigned limit;
+  down  = 0;
+  limit = env.conv.next_beat() + 4000;
+  while (down < clear_edges && env.conv.next_beat() < limit) begin
+    @(posedge env.adc_vif.clk);
+    #1;
+    if (env.mon_model.gate_after(env.conv.next_beat() - 1)) down = 0;
+    else down++;
+  end
+  if (down < clear_edges) env.fail("lms: the monitor model's gate never fell; stimulus error");
+endtask
+
+// Until loop type t has closed `count` more windows
+task automatic lms_tb_wait_windows(elb_env env, int t, int unsigned count,
+                                   longint unsigned limit_beats = 0);
+  int unsigned target;
+  longint unsigned limit;
+  target = env.lms_model.windows[t] + count;
+  if (limit_beats == 0) limit_beats = longint'(count) * 2 * VOTE_WINDOW + 2000;
+  limit = env.conv.next_beat() + limit_beats;
+  while (env.lms_model.windows[t] < target && env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  if (env.lms_model.windows[t] < target)
+    env.fail($sformatf("lms: the model closed %0d of %0d %s windows in %0d beats", count -
+                       (target - env.lms_model.windows[t]), count, lms_tb_type_name(t),
+                       limit_beats));
+endtask
+
+// Until no step can land for a while: no sequence, no settling, and every window far from its end
+task automatic lms_tb_wait_quiet(elb_env env, int unsigned margin = 80);
+  bit quiet;
+  longint unsigned close;
+  longint unsigned limit;
+  quiet = 1'b0;
+  limit = env.conv.next_beat() + 4000;
+  while (!quiet && env.conv.next_beat() < limit) begin
+    @(posedge env.adc_vif.clk);
+    #1;
+    quiet = 1'b1;
+    for (int t = 0; t < env.lms_model.loop_types(); t++) begin
+      close = env.lms_model.close_estimate(t);
+      if (close == 0 || close < env.lms_model.last_edge + margin) quiet = 1'b0;
+    end
+  end
+  if (!quiet) env.fail("lms: no quiet stretch for register reads in 4000 beats");
+endtask
+
+// Coefficients read over APB against the model, then LOOP_STATE and LOOP_SUMMARY against the
+// model's history over each read
+task automatic lms_tb_check_registers(elb_env env, string when);
+  bit [31:0] value;
+  bit [31:0] expected;
+  elb_apb_access_t item;
+  longint unsigned low;
+  longint unsigned high;
+  int unsigned coefs;
+  coefs = env.cfg.is_gos() ? COEFS : COEF_SKEW0;
+  lms_tb_wait_quiet(env);
+  // A read takes a dozen converter cycles and the whole check several windows' worth of
+  // hundreds, so a step may land during a read: the value before or after it is accepted
+  for (int c = 0; c < coefs; c++) begin
+    expected = env.lms_model.store[coef_index(c)];
+    lms_tb_read(env, lms_tb_coef_addr(c), value);
+    if (value !== expected && value !== env.lms_model.store[coef_index(c)])
+      env.fail($sformatf("lms: %s: coefficient %0d reads 0x%08h, model 0x%08h", when, c, value,
+                         env.lms_model.store[coef_index(c)]));
+    expected = env.lms_model.store[snap_index(c)];
+    lms_tb_read(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * WORD_SNAP_GAIN), value);
+    if (value !== expected && value !== env.lms_model.store[snap_index(c)])
+      env.fail($sformatf("lms: %s: snapshot %0d reads 0x%08h, model 0x%08h", when, c, value,
+                         env.lms_model.store[snap_index(c)]));
+  end
+  for (int c = 0; c < coefs; c++) begin
+    lms_tb_read(env, REG_LOOP_STATE0 + APB_ADDR_W'(4 * c), value);
+    item = env.apb.last();
+    low  = env.conv.first_edge_after(item.start_time);
+    high = env.conv.last_edge_before(item.ready_time);
+    if (!env.lms_model.loop_state_matches(c, value, low > 0 ? low - 1 : 0, high))
+      env.fail($sformatf("lms: %s: LOOP_STATE[%0d] reads 0x%08h, model 0x%08h", when, c, value,
+                         env.lms_model.loop_state_word(c)));
+  end
+  lms_tb_read(env, REG_LOOP_SUMMARY, value);
+  item = env.apb.last();
+  low  = env.conv.first_edge_after(item.start_time);
+  high = env.conv.last_edge_before(item.ready_time);
+  if (!env.lms_model.lock_bits_match(value[2:0], low > 0 ? low - 1 : 0, high))
+    env.fail($sformatf("lms: %s: LOOP_SUMMARY reads 0x%08h, model lock bits %03b", when, value,
+                       env.lms_model.lock_bits()));
+endtask
+
+// Stops the loops' stimulus checks, drains and compares the stream
+task automatic lms_tb_finish(elb_env env, bit check_overflow = 1'b1);
+  if (env.lms_model.writes_checked == 0) env.fail("lms: no estimator write was checked");
+  stream_tb_finish(env, check_overflow);
+  $display("lms: %s", env.lms_model.summary());
+endtask
+
+// Gain and skew are centred on their set, so a coefficient's move is measured against the mean
+// of the other three of its type
+function automatic longint lms_tb_relative(elb_env env, int c);
+  longint others;
+  int t;
+  t = c / SUBADCS;
+  if (t == LOOP_OFFSET) return env.lms_model.coef_value(c);
+  others = 0;
+  for (int k = 0; k < SUBADCS; k++)
+    if (t * SUBADCS + k != c) others += env.lms_model.coef_value(t * SUBADCS + k);
+  return env.lms_model.coef_value(c) - others / 3;
+endfunction
+
+// One known mismatch: the coefficient that corrects it must move the right way
+task automatic lms_direction(elb_env env, int t);
+  int k;
+  int sign;
+  int c;
+  int unsigned window_count;
+  int unsigned threshold;
+  longint start_value;
+  longint end_value;
+  longint moved;
+  longint step;
+  longint other;
+  string what;
+
+  if (t == LOOP_SKEW && !env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  k = (t == LOOP_OFFSET) ? $urandom_range(3) : $urandom_range(3, 1);
+  sign = $urandom_range(1) ? 1 : -1;
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  // The gain and skew votes of one window lean only weakly towards the mismatch, so those
+  // loops get more windows and a lower bar than offset
+  case (t)
+    LOOP_OFFSET: begin
+      env.conv.offset_error[k] = sign * 20.0;
+      window_count = 8;
+      threshold = 4;
+    end
+    LOOP_GAIN: begin
+      env.conv.gain_error[k] = sign * 0.03;
+      window_count = 48;
+      threshold = 8;
+    end
+    default: begin
+      env.conv.skew_error[k] = sign * 0.01;
+      window_count = 96;
+      threshold = 8;
+    end
+  endcase
+  c = t * SUBADCS + k;
+  what = $sformatf("%s of sub-converter %0d", lms_tb_type_name(t), k);
+  $display("lms: %s mismatch %0d", what, sign);
+
+  // The gap decision of the skew loop reads the sample order correctly only while neighbouring
+  // differences keep their sign, which tones above fs/4 break, so its direction is shown on
+  // tones below fs/5
+  if (t == LOOP_SKEW) begin
+    env.conv.set_multitone(7, -6.0);
+    foreach (env.conv.tone_freq[i]) env.conv.tone_freq[i] = elb_conv_model::uniform(0.05, 0.2);
+    lms_tb_setup(env, 0);
+  end else begin
+    lms_tb_setup(env);
+  end
+  start_value = lms_tb_relative(env, c);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001 << t));
+  lms_tb_wait_windows(env, t, window_count);
+  end_value = lms_tb_relative(env, c);
+
+  // The correction has the sign of the error for offset, the opposite one for gain and skew
+  step = longint'(1) << (STEP_UNIT_SHIFT - env.lms_model.acq_exponent(t));
+  moved = (end_value - start_value) / step;
+  if (t != LOOP_OFFSET) moved = -moved;
+  moved = moved * sign;
+  $display("lms: %s moved %0d steps the right way in %0d windows (%0d to %0d)", what, moved,
+           window_count, start_value, end_value);
+  if (moved < longint'(threshold))
+    env.fail($sformatf("lms: %s moved %0d steps the right way in %0d windows", what, moved,
+                       window_count));
+  // Offsets without mismatch wander less than the one with it
+  if (t == LOOP_OFFSET) begin
+    for (int i = 0; i < SUBADCS; i++) begin
+      if (i == k) continue;
+      other = env.lms_model.coef_value(t * SUBADCS + i) / step;
+      if (other < 0) other = -other;
+      if (other >= moved)
+        env.fail($sformatf("lms: offset %0d moved %0d steps with no mismatch", i, other));
+    end
+  end
+  lms_tb_check_registers(env, "after the windows");
+  lms_tb_finish(env);
+endtask
+
+// Over-range beats and disabled loops do not count towards a window
+task automatic lms_gating(elb_env env);
+  longint unsigned first;
+  longint unsigned skipped_before;
+  longint unsigned gated_before;
+  env.conv.randomize_mismatch(0.02, 30.0, 0.006, 0.5);
+  lms_tb_setup(env);
+
+  // One loop type alone first, the others cleared
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b010));
+  lms_tb_wait_windows(env, LOOP_GAIN, 3);
+  if (env.lms_model.windows[LOOP_OFFSET] != 0)
+    env.fail("lms: the model closed an offset window with the loop disabled; stimulus error");
+
+  // An over-range beat every 40, too sparse to raise the monitor gate, never counts
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env)));
+  skipped_before = env.lms_model.beats_over_range;
+  first = env.conv.next_beat() + 64;
+  for (longint unsigned beat = first; beat < first + 4000; beat += 37 + $urandom_range(6))
+    env.conv.force_over_range[beat] = 16'(1) << $urandom_range(LANES - 1);
+  lms_tb_wait_windows(env, LOOP_OFFSET, 12);
+  if (env.lms_model.beats_over_range == skipped_before)
+    env.fail("lms: no over-range beat reached the windows; stimulus error");
+
+  // Types enabled one after another close apart
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  env.wait_adc(100 + $urandom_range(100));
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env)));
+  lms_tb_wait_windows(env, LOOP_GAIN, 4);
+
+  // A burst of over-range beats raises the monitor gate for its hold-off
+  gated_before = env.lms_model.beats_gated;
+  first = env.conv.next_beat() + 64;
+  for (longint unsigned beat = first; beat < first + 6; beat++)
+    env.conv.force_over_range[beat] = 16'(1) << $urandom_range(LANES - 1);
+  lms_tb_wait_windows(env, LOOP_OFFSET, 4);
+  if (env.lms_model.beats_gated == gated_before)
+    env.fail("lms: the over-range burst gated no beat; stimulus error");
+  lms_tb_check_registers(env, "after the gating");
+  $display("lms: %0d over-range beats skipped, %0d beats gated by the monitor",
+           env.lms_model.beats_over_range - skipped_before, env.lms_model.beats_gated - gated_before);
+  lms_tb_finish(env);
+endtask
+
+// A coefficient pushed into its clamp runs away and is restored from its snapshot, twice: first
+// from a snapshot near the clamp, then from one at the clamp itself
+task automatic lms_runaway(elb_env env);
+  int k;
+  int sign;
+  int c;
+  bit [31:0] alarm;
+  longint limit_beat;
+  k = $urandom_range(3);
+  sign = $urandom_range(1) ? 1 : -1;
+  c = COEF_OFFSET0 + k;
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  env.conv.offset_error[k] = sign * 100.0;
+  $display("lms: offset %0d pushed towards %0d LSB", k, sign * 100);
+  lms_tb_setup(env);
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * 30000));
+  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * WORD_SNAP_GAIN), 32'(sign * 31500));
+  lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+
+  limit_beat = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (env.lms_model.runaways == 0 && env.conv.next_beat() < limit_beat)
+    @(posedge env.adc_vif.clk);
+  if (env.lms_model.runaways == 0) env.fail("lms: no runaway in the model; stimulus error");
+  env.wait_adc(200);
+  lms_tb_read(env, REG_ALARM, alarm);
+  if (!alarm[ALARM_RUNAWAY]) env.fail($sformatf("lms: ALARM 0x%08h after a runaway", alarm));
+  lms_tb_check_registers(env, "after the first runaway");
+
+  // Snapshot at the bound, written while the coefficient climbs again
+  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * WORD_SNAP_GAIN),
+               32'(sign > 0 ? OFFSET_MAX : OFFSET_MIN));
+  lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
+  limit_beat = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (env.lms_model.runaways < 3 && env.conv.next_beat() < limit_beat)
+    @(posedge env.adc_vif.clk);
+  if (env.lms_model.runaways < 3)
+    env.fail($sformatf("lms: %0d runaways in the model; stimulus error", env.lms_model.runaways));
+  env.wait_adc(200);
+  lms_tb_read(env, REG_ALARM, alarm);
+  if (!alarm[ALARM_RUNAWAY]) env.fail($sformatf("lms: ALARM 0x%08h after a runaway", alarm));
+  lms_tb_check_registers(env, "after the last runaway");
+  lms_tb_finish(env);
+endtask
+
+// APB writes aimed at the first slot of an offset sequence, two edges after the close: on the stepped word itself (the
+// write wins, the step is dropped) and on another word (the slot waits a cycle)
+task automatic lms_apb_collision(elb_env env);
+  int unsigned delay_votes[int];
+  int unsigned attempts;
+  int unsigned hits_same;
+  int unsigned hits_other;
+  int unsigned tries_same;
+  int unsigned tries_other;
+  int delay;
+  int best;
+  int observed;
+  bit same;
+  int c;
+  longint value;
+  longint unsigned close;
+  longint unsigned target;
+  longint unsigned call_edge;
+  longint unsigned landed;
+  int unsigned drops_before;
+  int unsigned waits_before;
+  int unsigned bridge_before;
+
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  for (int k = 0; k < SUBADCS; k++) env.conv.offset_error[k] = ((k % 2) ? -1.0 : 1.0) * 40.0;
+  lms_tb_setup(env);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b011));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 1);
+
+  delay = 6;
+  hits_same = 0;
+  hits_other = 0;
+  tries_same = 0;
+  tries_other = 0;
+  for (attempts = 0; attempts < 80 && (hits_same < 6 || hits_other < 6); attempts++) begin
+    same = (hits_same < 6) && (hits_other >= 6 || attempts % 2 == 0);
+    c = same ? COEF_OFFSET0 : COEF_OFFSET0 + 2;
+
+    // Start the write so that it lands on the edge of the first slot
+    do begin
+      @(posedge env.adc_vif.clk);
+      #1;
+      close = env.lms_model.close_estimate(LOOP_OFFSET);
+    end while (close == 0 || close < env.lms_model.last_edge + delay + 20);
+    target = close + 2;
+    while (env.conv.next_beat() + longint'(delay) < target) @(posedge env.adc_vif.clk);
+    #($urandom_range(10000) * 1ps);
+
+    value = env.lms_model.coef_value(c) + (($urandom_range(1) ? 1 : -1) * 512);
+    value = elb_lms_model::limit(value, OFFSET_MIN, OFFSET_MAX);
+    drops_before = env.lms_model.drops_same;
+    waits_before = env.lms_model.waits_other;
+    bridge_before = env.lms_model.bridge_writes.size();
+    call_edge = env.conv.next_beat();
+    lms_tb_write(env, lms_tb_coef_addr(c), 32'(value));
+    if (env.lms_model.bridge_writes.size() == bridge_before) begin
+      env.fail("lms: an accepted coefficient write never reached the store probe");
+      continue;
+    end
+    landed = env.lms_model.bridge_writes[$].edge_number;
+    observed = int'(landed - call_edge);
+    if (delay_votes.exists(observed)) delay_votes[observed]++;
+    else delay_votes[observed] = 1;
+    best = 0;
+    foreach (delay_votes[d]) if (best == 0 || delay_votes[d] > delay_votes[best]) best = d;
+    delay = best;
+
+    if (same) tries_same++;
+    else tries_other++;
+    if (landed == target && same && env.lms_model.drops_same != drops_before) hits_same++;
+    if (landed == target && !same && env.lms_model.waits_other != waits_before) hits_other++;
+    if (env.cfg.verbose)
+      $display("lms: write to coefficient %0d landed on edge %0d, slot on %0d", c, landed, target);
+    env.wait_adc(20);
+  end
+  $display("lms: aimed writes: same word %0d hits in %0d tries, other word %0d hits in %0d tries, landing delay %0d edges",
+           hits_same, tries_same, hits_other, tries_other, delay);
+  if (hits_same == 0 || hits_other == 0)
+    env.fail($sformatf("lms: aimed writes hit the slot %0d times on the same word and %0d on another",
+                       hits_same, hits_other));
+  lms_tb_check_registers(env, "after the aimed writes");
+  lms_tb_finish(env);
+endtask
+
+// Hold one type in mid-window while the others run, then disable one in mid-window
+task automatic lms_hold_disable(elb_env env);
+  bit [2:0] all;
+  int unsigned gain_count;
+  int unsigned gain_windows;
+  env.conv.randomize_mismatch(0.02, 30.0, 0.006, 0.5);
+  lms_tb_setup(env);
+  all = lms_tb_all_types(env);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+  lms_tb_wait_windows(env, LOOP_GAIN, 2);
+
+  // Hold gain halfway through its window
+  while (env.lms_model.window_count[LOOP_GAIN] < 100 || env.lms_model.window_count[LOOP_GAIN] > 150)
+    @(posedge env.adc_vif.clk);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all, 3'b010));
+  env.wait_adc(20);
+  gain_count = env.lms_model.window_count[LOOP_GAIN];
+  gain_windows = env.lms_model.windows[LOOP_GAIN];
+  lms_tb_wait_windows(env, LOOP_OFFSET, 3);
+  if (env.lms_model.window_count[LOOP_GAIN] != gain_count ||
+      env.lms_model.windows[LOOP_GAIN] != gain_windows)
+    env.fail("lms: the model counted gain beats on hold; stimulus error");
+  lms_tb_check_registers(env, "with gain held");
+
+  // Release: gain now closes out of step with offset
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+  lms_tb_wait_windows(env, LOOP_GAIN, 3);
+
+  // Disable offset halfway through its window, then enable it again
+  while (env.lms_model.window_count[LOOP_OFFSET] < 60 || env.lms_model.window_count[LOOP_OFFSET] > 200 ||
+         env.lms_model.seq_running)
+    @(posedge env.adc_vif.clk);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all & ~3'b001));
+  env.wait_adc(300);
+  lms_tb_check_registers(env, "with offset disabled");
+  for (int k = 0; k < SUBADCS; k++)
+    if (env.lms_model.loop_state_word(COEF_OFFSET0 + k) != 32'h0000_0C00)
+      env.fail("lms: the model kept an offset state with the loop disabled; stimulus error");
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 3);
+  lms_tb_check_registers(env, "after the release");
+  lms_tb_finish(env);
+endtask
+
+// Converter reset in mid-window, a converter-side write in the first system cycle after it,
+// and the loops running again from identity
+task automatic lms_adc_reset(elb_env env);
+  bit [2:0] all;
+  bit slverr;
+  bit [31:0] value;
+  env.conv.randomize_mismatch(0.02, 30.0, 0.006, 0.5);
+  lms_tb_setup(env);
+  env.sb.drops_forbidden = 1'b0;
+  all = lms_tb_all_types(env);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 3);
+
+  for (int unsigned round = 0; round < 2; round++) begin
+    // Pulses stop first, so no pulse is in flight at the reset
+    env.conv.sync_enable = 1'b0;
+    env.wait_adc(100);
+    while (env.lms_model.window_count[LOOP_OFFSET] < 60 || env.lms_model.window_count[LOOP_OFFSET] > 200 ||
+           env.lms_model.seq_running)
+      @(posedge env.adc_vif.clk);
+    #($urandom_range(6000) * 1ps);
+    env.clear_of_edges();
+    env.set_adc_reset(1'b1);
+    if (round == 0) #(12.5ns);
+    else env.wait_adc(40 + $urandom_range(40));
+    env.clear_of_edges();
+    env.set_adc_reset(1'b0);
+
+    // First system cycle after the release: PSLVERR with no change, or the write lands. The
+    // round 0 write enables the loops on hold, the round 1 write is a configuration word, and
+    // the loops run once the gate has fallen.
+    @(posedge env.sys_vif.clk);
+    if (round == 0) begin
+      env.write_reg(REG_LOOP_CTRL, lms_tb_ctrl(all, all), slverr);
+      $display("lms: round 0: LOOP_CTRL write in the first cycle after the reset: %s",
+               slverr ? "pslverr" : "okay");
+    end else begin
+      env.write_reg(REG_LOOP_ACQ, LOOP_ACQ_RESET, slverr);
+      $display("lms: round 1: LOOP_ACQ write in the first cycle after the reset: %s",
+               slverr ? "pslverr" : "okay");
+    end
+    env.read_reg(REG_LOOP_CTRL, value, slverr);
+    if (!slverr && value !== env.lms_model.store[WORD_LOOP_CTRL])
+      env.fail($sformatf("lms: LOOP_CTRL reads 0x%08h after the reset, model 0x%08h", value,
+                         env.lms_model.store[WORD_LOOP_CTRL]));
+    void'(stream_tb_start_train(env, 16));
+    stream_tb_wait_lock(env, 400);
+    lms_tb_wait_gate_down(env);
+    lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+    lms_tb_wait_windows(env, LOOP_OFFSET, 3, 16000);
+    lms_tb_check_registers(env, $sformatf("after reset %0d", round));
+  end
+  lms_tb_finish(env, 1'b0);
+endtask
+
+// Single upsets in one copy of the estimator's protected registers change no step and no sample
+task automatic lms_upset(elb_env env);
+  int sites[$];
+  string words[$];
+  int unsigned applied;
+  int unsigned done;
+  env.conv.randomize_mismatch(0.03, 48.0, 0.01, 0.5);
+  lms_tb_setup(env);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env)));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 2);
+
+  words.push_back("u_lms");
+  upset_find(UPSET_TMR, words, sites);
+  $display("lms: %0d estimator registers to upset", sites.size());
+  if (sites.size() == 0) env.fail("lms: no protected register below u_lms");
+  done = 0;
+  for (int unsigned pass = 0; pass < 3; pass++) begin
+    sites.shuffle();
+    foreach (sites[i]) begin
+      applied = upset_done;
+      upset_inject(sites[i], $urandom_range(2), $urandom);
+      if (upset_done == applied) env.fail($sformatf("lms: upset of %s not applied", upset_paths[sites[i]]));
+      done++;
+      env.wait_adc(3 + $urandom_range(12));
+    end
+  end
+  $display("lms: %0d upsets injected over %0d windows", done, env.lms_model.windows[LOOP_OFFSET]);
+  lms_tb_wait_windows(env, LOOP_OFFSET, 2);
+  lms_tb_check_registers(env, "after the upsets");
+  lms_tb_finish(env);
+endtask
+
+// Worst mismatch corners on a multitone with noise: every loop type locks within 2^17 beats
+task automatic lms_converge(elb_env env);
+  int signs[SUBADCS];
+  longint unsigned enabled_beat;
+  longint unsigned limit_beat;
+  longint unsigned locked_beat[LOOP_TYPES];
+  bit [2:0] all;
+  bit [2:0] locked;
+  bit [31:0] alarm;
+  int unsigned types;
+
+  // Opposite signs across the sub-converters, in a seed-dependent order
+  signs = '{1, -1, 1, -1};
+  signs.shuffle();
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  for (int k = 0; k < SUBADCS; k++) begin
+    env.conv.gain_error[k] = signs[k] * 0.03;
+    env.conv.offset_error[k] = -signs[(k+1)%SUBADCS] * 48.0;
+    env.conv.skew_error[k] = signs[(k+2)%SUBADCS] * 0.01;
+  end
+  lms_tb_setup(env, 9);
+  all = lms_tb_all_types(env);
+  types = env.lms_model.loop_types();
+  lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+  enabled_beat = env.conv.next_beat();
+  limit_beat = enabled_beat + (longint'(1) << 17);
+  foreach (locked_beat[t]) locked_beat[t] = 0;
+
+  locked = '0;
+  while (env.conv.next_beat() < limit_beat && (locked & all) != all) begin
+    env.wait_adc(256);
+    for (int t = 0; t < types; t++) begin
+      if (!locked[t] && env.lms_model.type_locked(t)) begin
+        locked[t] = 1'b1;
+        locked_beat[t] = env.conv.next_beat() - enabled_beat;
+        $display("lms: %s loop locked %0d beats after enable", lms_tb_type_name(t), locked_beat[t]);
+      end
+    end
+  end
+  for (int t = 0; t < types; t++)
+    if (!locked[t])
+      env.fail($sformatf("lms: %s loop not locked within 2^17 beats", lms_tb_type_name(t)));
+  if (env.lms_model.runaways != 0) env.fail($sformatf("lms: %0d runaways", env.lms_model.runaways));
+  lms_tb_read(env, REG_ALARM, alarm);
+  if (alarm[ALARM_RUNAWAY]) env.fail("lms: runaway alarm raised while converging");
+
+  // Corrections against the mismatch, for the log
+  for (int k = 0; k < SUBADCS; k++)
+    $display("lms: sub-converter %0d: gain error %0.4f g %0.6f, offset %0.1f LSB o %0.2f LSB, skew %0.4f s %0.5f",
+             k, env.conv.gain_error[k], real'(env.lms_model.coef_value(COEF_GAIN0 + k)) / 1048576.0,
+             env.conv.offset_error[k], real'(env.lms_model.coef_value(COEF_OFFSET0 + k)) / 512.0,
+             env.conv.skew_error[k], real'(env.lms_model.coef_value(COEF_SKEW0 + k)) / 1048576.0);
+  lms_tb_wait_windows(env, LOOP_OFFSET, 2);
+  lms_tb_check_registers(env, "after convergence");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
-  known = 1'b0;
+  known = 1'b1;
+  case (name)
+    "lms_dir_offset": lms_direction(env, LOOP_OFFSET);
+    "lms_dir_gain": lms_direction(env, LOOP_GAIN);
+    "lms_dir_skew": lms_direction(env, LOOP_SKEW);
+    "lms_gating": lms_gating(env);
+    "lms_runaway": lms_runaway(env);
+    "lms_apb_collision": lms_apb_collision(env);
+    "lms_hold_disable": lms_hold_disable(env);
+    "lms_adc_reset": lms_adc_reset(env);
+    "lms_upset": lms_upset(env);
+    "lms_converge": lms_converge(env);
+    default: known = 1'b0;
+  endcase
 endtask

@@ -165,8 +165,14 @@ task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
   stream_tb_reset_watch watch;
   bit [31:0] alarm;
   bit [31:0] status;
+  bit [31:0] drops_before;
+  bit [31:0] drops_after;
   longint unsigned reset_beats[$];
   longint unsigned release_beats[$];
+  longint unsigned in_flight;
+  int unsigned wait_cycles;
+  int unsigned level_at_reset;
+  string random_state;
   longint resume;
 
   watch = new(env.axis_vif);
@@ -180,14 +186,25 @@ task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
   void'(stream_tb_start_train(env, 16));
   stream_tb_wait_lock(env, 200);
 
+  in_flight = longint'(env.cfg.latency() - 1);
   for (int unsigned round = 0; round < 2; round++) begin
-    env.wait_adc(400 + $urandom_range(40));
+    // DROP_COUNT is read inside the wait, and the thread's random state is put back after
+    // the access, so the reset keeps its place in the stimulus
+    wait_cycles = 400 + $urandom_range(40);
+    random_state = process::self().get_randstate();
+    fork
+      stream_tb_read(env, REG_DROP_COUNT, drops_before);
+      env.wait_adc(wait_cycles);
+    join
+    process::self().set_randstate(random_state);
     if (ready_low) begin
       stream_tb_ready(env, 0);
       env.wait_sys(40 + $urandom_range(20));
     end
     #($urandom_range(10000) * 1ps);
     reset_beats.push_back(env.conv.next_beat());
+    status = env.sys_vif.status;
+    level_at_reset = status[STATUS_LEVEL_LSB+:STATUS_LEVEL_W];
     env.set_sys_reset(1'b1);
     if (long_pulse) env.wait_sys(300);
     else #(10.417ns);
@@ -202,9 +219,24 @@ task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
     stream_tb_ready(env, 100);
     env.wait_adc(600);
 
-    // Registers back to reset values, no alarm from the reset, lock kept
+    // Registers back to reset values and lock kept. The reset raises no alarm, but a block
+    // refused for room just before the write side learned of a short reset still raises
+    // overflow through the status copy. That needs a counted drop and a FIFO too full for
+    // a block when the reset came, allowing 2 L for the pointer synchronizers.
     stream_tb_read(env, REG_ALARM, alarm);
-    if (alarm != 0) env.fail($sformatf("stream: ALARM 0x%08h after a system reset", alarm));
+    stream_tb_read(env, REG_DROP_COUNT, drops_after);
+    if ((alarm & ~(32'(1) << ALARM_OVERFLOW)) != 0)
+      env.fail($sformatf("stream: ALARM 0x%08h after a system reset", alarm));
+    if (alarm[ALARM_OVERFLOW] &&
+        (drops_after == drops_before || level_at_reset + 2 * env.cfg.block_len <= FIFO_DEPTH))
+      env.fail($sformatf(
+               "stream: ALARM overflow after a system reset, DROP_COUNT %0d before and %0d after, FIFO level %0d at the reset",
+               drops_before,
+               drops_after,
+               level_at_reset
+               ));
+    $display("stream: round %0d: FIFO level %0d at the reset, ALARM 0x%08h, DROP_COUNT %0d to %0d", round,
+             level_at_reset, alarm, drops_before, drops_after);
     status = env.sys_vif.status;
     if (status[STATUS_FRAME_LOCK] !== 1'b1) env.fail("stream: frame lock lost across a system reset");
     if (env.frame_model.loss_beats.size() != 0)
@@ -216,10 +248,12 @@ task automatic reset_sys(elb_env env, bit long_pulse, bit ready_low);
     env.fail($sformatf("stream: tvalid high in %0d cycles of system reset", watch.valid_in_reset));
 
   // Writing resumes at the first frame start once the system side is back, which takes
-  // the synchronizers and the pointer handshake, well under one frame here
+  // the synchronizers and the pointer handshake, well under one frame here. The beats in
+  // the datapath at the reset reach the write side after it, so the first block may have
+  // been sampled up to latency - 1 edges before the reset.
   foreach (reset_beats[r]) begin
-    resume = stream_tb_resume_after(env, reset_beats[r]);
-    if (resume < 0 || resume > longint'(release_beats[r] + 16 + 32))
+    resume = stream_tb_resume_after(env, reset_beats[r] - in_flight);
+    if (resume < longint'(reset_beats[r] - in_flight) || resume > longint'(release_beats[r] + 16 + 32))
       env.fail($sformatf(
                "stream: after the system reset released at beat %0d the stream resumed at beat %0d",
                release_beats[r],

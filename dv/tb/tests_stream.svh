@@ -78,8 +78,41 @@ task automatic stream_tb_write_frame_cfg_retry(elb_env env, int unsigned len, in
              ));
 endtask
 
+// Gain, offset and skew away from identity, so every fraction bit of the output moves
+task automatic stream_tb_random_coefs(elb_env env);
+  bit slverr;
+  bit [31:0] value;
+  bit [APB_ADDR_W-1:0] addr;
+  int unsigned words;
+  words = env.cfg.is_gos() ? 3 * SUBADCS : 2 * SUBADCS;
+  for (int unsigned word = 0; word < words; word++) begin
+    case (word / SUBADCS)
+      0: begin
+        do value = $urandom_range(int'(GAIN_MAX), int'(GAIN_MIN));
+        while (value == GAIN_ONE);
+      end
+      1: begin
+        do value = 32'($urandom_range(2 * OFFSET_MAX) - OFFSET_MAX);
+        while (value == 0);
+      end
+      default: begin
+        do value = 32'($urandom_range(2 * SKEW_MAX) - SKEW_MAX);
+        while (value == 0);
+      end
+    endcase
+    addr = REG_CONV_BASE + APB_ADDR_W'(4 * word);
+    slverr = 1'b1;
+    for (int unsigned attempt = 0; attempt < 8 && slverr; attempt++) begin
+      env.write_reg(addr, value, slverr);
+      if (slverr) env.wait_adc(64);
+    end
+    if (slverr) env.fail($sformatf("stream: write of 0x%08h to 0x%03h refused", value, addr));
+  end
+endtask
+
 // Random samples make every beat tell its own number
-task automatic stream_tb_setup(elb_env env, int unsigned len, int unsigned blocks);
+task automatic stream_tb_setup(elb_env env, int unsigned len, int unsigned blocks,
+                               bit random_coefs = 1'b0);
   bit slverr;
   env.frame_model.set_variant(env.cfg.is_gos());
   env.conv.source = SRC_RANDOM;
@@ -88,6 +121,7 @@ task automatic stream_tb_setup(elb_env env, int unsigned len, int unsigned block
   env.cfg.blocks_per_frame = blocks;
   if (elb_frame_model::cfg_pack(len, blocks) != FRAME_CFG_RESET)
     stream_tb_write_frame_cfg_retry(env, len, blocks);
+  if (random_coefs) stream_tb_random_coefs(env);
 endtask
 
 // Starts a regular pulse train a little ahead of the converter
@@ -223,7 +257,7 @@ task automatic stream_random_ready(elb_env env);
   len = $urandom_range(BLOCK_LEN_MAX, 2);
   blocks = $urandom_range(4, 1);
   $display("stream: L %0d, M %0d", len, blocks);
-  stream_tb_setup(env, len, blocks);
+  stream_tb_setup(env, len, blocks, 1'b1);
   env.sb.drops_forbidden = 1'b0;
   env.axis.ready_mode = READY_RANDOM;
   env.axis.ready_percent = $urandom_range(95, 70);
@@ -241,7 +275,7 @@ endtask
 task automatic stream_full_rate(elb_env env, int unsigned len, int unsigned blocks);
   stream_tb_bubble_watch watch;
   watch = new(env.axis_vif);
-  stream_tb_setup(env, len, blocks);
+  stream_tb_setup(env, len, blocks, 1'b1);
   env.sb.drops_forbidden = 1'b1;
   stream_tb_ready(env, 100);
   fork
@@ -262,7 +296,7 @@ endtask
 // A long stall fills the FIFO: whole blocks dropped, overflow sticky, resume at a frame start
 task automatic stream_backpressure(elb_env env);
   bit [31:0] status;
-  stream_tb_setup(env, 8, 4);
+  stream_tb_setup(env, 8, 4, 1'b1);
   env.sb.drops_forbidden = 1'b0;
   stream_tb_ready(env, 100);
   void'(stream_tb_start_train(env, 32));
@@ -297,7 +331,7 @@ task automatic stream_sync_faults(elb_env env);
   int unsigned kind;
   len = 4;
   period = 16;
-  stream_tb_setup(env, len, 4);
+  stream_tb_setup(env, len, 4, 1'b1);
   env.sb.drops_forbidden = 1'b0;
   env.axis.ready_mode = READY_RANDOM;
   env.axis.ready_percent = 95;
@@ -346,7 +380,7 @@ task automatic stream_realign(elb_env env);
   int unsigned len;
   len = 8;
   period = 24;
-  stream_tb_setup(env, len, 3);
+  stream_tb_setup(env, len, 3, 1'b1);
   env.sb.drops_forbidden = 1'b1;
   stream_tb_ready(env, 100);
   void'(stream_tb_start_train(env, period));
@@ -390,7 +424,7 @@ task automatic stream_cfg_midblock(elb_env env, bit backpressure);
   longint unsigned anchor;
   lens   = '{24, 32, 20, 16};
   counts = '{3, 1, 2, 4};
-  stream_tb_setup(env, 16, 2);
+  stream_tb_setup(env, 16, 2, 1'b1);
   env.sb.drops_forbidden = !backpressure;
   if (backpressure) env.axis.ready_mode = READY_BURSTS;
   else stream_tb_ready(env, 100);
@@ -437,7 +471,7 @@ endtask
 // CONFIRM, so the aligner keeps going back to SEARCH and never locks
 task automatic stream_confirm_missing(elb_env env);
   bit [31:0] frame_status;
-  stream_tb_setup(env, 16, 1);
+  stream_tb_setup(env, 16, 1, 1'b1);
   env.sb.drops_forbidden = 1'b1;
   stream_tb_ready(env, 100);
   void'(stream_tb_start_train(env, 32 + 32 * $urandom_range(1)));
@@ -460,7 +494,7 @@ endtask
 task automatic stream_cfg_after_anchor(elb_env env);
   longint unsigned pulse;
   longint unsigned period;
-  stream_tb_setup(env, 16, 1);
+  stream_tb_setup(env, 16, 1, 1'b1);
   env.sb.drops_forbidden = 1'b1;
   stream_tb_ready(env, 100);
   period = 64;
@@ -494,7 +528,7 @@ task automatic stream_underflow(elb_env env);
   int unsigned hold;
   int unsigned idle;
   int unsigned moved;
-  stream_tb_setup(env, 32, 1);
+  stream_tb_setup(env, 32, 1, 1'b1);
   env.sb.drops_forbidden = 1'b1;
   stream_tb_ready(env, 100);
   void'(stream_tb_start_train(env, 32));
@@ -566,7 +600,7 @@ task automatic stream_overlap_relock(elb_env env);
   longint unsigned landed;
   longint unsigned moved;
   bit [31:0] drops;
-  stream_tb_setup(env, 32, 1);
+  stream_tb_setup(env, 32, 1, 1'b1);
   env.sb.drops_forbidden = 1'b1;
   stream_tb_ready(env, 100);
 
