@@ -10,6 +10,7 @@ BUILD := build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 4
+EQUIV_JOBS ?= 4
 
 MACROS := RM_IHPSG13_2P_64x32_c2
 MACRO_MODELS := $(MACROS:%=dv/sim_models/%.sv)
@@ -26,10 +27,11 @@ comma := ,
 
 include tools/tools.mk
 include syn/synth.mk
+include dv/perf.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test coverage synth pnr gls equiv mutant mutants tools-check clean
+.PHONY: ci lint elab test coverage synth pnr gls equiv mutant mutant-equiv mutants tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
@@ -188,21 +190,37 @@ mutant:
 	@python3 dv/mutants/mutants.py apply $(ID) $(BUILD)/mutants/$(ID)
 	@cd $(BUILD)/mutants/$(ID) && for v in $(VARIANTS); do \
 	  slang -q -f rtl/elb_tiadc_$$v.f $(MACRO_MODELS) --top elb_tiadc_$$v || { echo "$(ID) does not build"; exit 3; }; done
-	@cd $(BUILD)/mutants/$(ID) && status=0 && python3 $(CURDIR)/dv/run_tests.py run --out result --jobs 1 \
+	@if [ -f $(BUILD)/mutants/$(ID)/equiv.txt ]; then $(MAKE) --no-print-directory mutant-equiv ID=$(ID); exit $$?; fi; \
+	cd $(BUILD)/mutants/$(ID) && status=0 && python3 $(CURDIR)/dv/run_tests.py run --out result --jobs 1 \
 	  --timeout $(TEST_TIMEOUT) $(SIM_TEST_OPTIONS) --bench "$$(cat bench.txt)" \
 	  --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || status=$$?; \
 	  if [ $$status = 1 ]; then echo "$(ID) killed"; \
 	  elif [ $$status = 0 ]; then echo "$(ID) survived"; exit 1; else exit $$status; fi
 
-# Every row of the mutant table that is not waived must be killed by its test
+# A row that no test can kill: eqy proves the unit equal with and without the fault
+EQUIV_FILES = $(shell grep -v '^//' rtl/elb_tiadc_gos.f) $(MACRO_MODELS)
+
+mutant-equiv:
+	@rm -rf $(BUILD)/mutants/$(ID)/eqy && mkdir -p $(BUILD)/mutants/$(ID)/eqy
+	@sed -e "s|@TOP@|$$(cat $(BUILD)/mutants/$(ID)/equiv.txt)|g" \
+	  -e "s|@GOLD@|$(addprefix $(CURDIR)/,$(EQUIV_FILES))|" \
+	  -e "s|@GATE@|$(addprefix $(abspath $(BUILD)/mutants/$(ID))/,$(EQUIV_FILES))|" \
+	  dv/mutants/equiv.eqy.in > $(BUILD)/mutants/$(ID)/eqy/job.eqy
+	@cd $(BUILD)/mutants/$(ID)/eqy && status=0 && eqy -j $(EQUIV_JOBS) -f job.eqy > eqy.log 2>&1 || status=$$?; \
+	  if [ $$status = 0 ] && grep -q 'DONE (PASS' eqy.log; then echo "$(ID) proved equivalent"; \
+	  else echo "$(ID) not proved equivalent (exit $$status)"; tail -5 eqy.log; exit 1; fi
+
+# Every row of the mutant table that is not waived must be killed by its test or proved equivalent
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	@python3 dv/mutants/mutants.py list | xargs -P $(JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory mutant ID={} > $(BUILD)/mutants/{}.log 2>&1; echo "{} $$?"' \
+	  '$(MAKE) --no-print-directory mutant ID={} > $(BUILD)/mutants/{}.log 2>&1; \
+	   echo "{} $$? $$(grep -c "proved equivalent" $(BUILD)/mutants/{}.log)"' \
 	  | sort > $(BUILD)/mutants/summary.txt
-	@awk '$$2 == 0 { killed++ } $$2 != 0 { print "mutant " $$1 " not killed, see $(BUILD)/mutants/" $$1 ".log"; bad++ } \
-	  END { print killed + 0 " mutants killed, " bad + 0 " not killed"; exit bad > 0 || killed == 0 }' \
-	  $(BUILD)/mutants/summary.txt
+	@awk '$$2 == 0 && $$3 == 0 { killed++ } $$2 == 0 && $$3 > 0 { proved++ } \
+	  $$2 != 0 { print "mutant " $$1 " not killed, see $(BUILD)/mutants/" $$1 ".log"; bad++ } \
+	  END { print killed + 0 " mutants killed, " proved + 0 " proved equivalent, " bad + 0 " not killed"; \
+	  exit bad > 0 || killed == 0 }' $(BUILD)/mutants/summary.txt
 
 # CI runs the checks and fails if any failed
 ci:

@@ -1,0 +1,35 @@
+# Long runs of the convergence and spur targets under Verilator, not in CI. `make converge` and
+# `make spurs` each run their tests of dv/tests/perf.list and print one line per seed with the
+# figures and the wall time. Included by the Makefile after TOP_LISTS.
+
+PERF_LIST := $(TESTS)/perf.list
+PERF_OUT ?= $(BUILD)/perf
+PERF_JOBS ?= 2
+PERF_TIMEOUT ?= 21600
+PERF_BUILD_TIMEOUT ?= 3600
+PERF_ROW := '%-14s %-4s %5s %-8s %9s  %s\n'
+
+# These runs take hours, so they stay out of the CI test lists
+TOP_LISTS := $(filter-out $(PERF_LIST),$(TOP_LISTS))
+
+.PHONY: converge spurs
+
+converge: PERF_TEST := perf_converge
+spurs: PERF_TEST := perf_spur
+
+converge spurs:
+	@mkdir -p $(PERF_OUT)/$@ $(PERF_OUT)/dumps
+	@grep -E '^$(PERF_TEST)[[:space:]]' $(PERF_LIST) > $(PERF_OUT)/$@/tests.list
+	@$(RUN_TESTS) run --out $(PERF_OUT)/$@/run --jobs $(PERF_JOBS) --timeout $(PERF_TIMEOUT) \
+	  --build-timeout $(PERF_BUILD_TIMEOUT) \
+	  --bench top,$(TB_TOP),$(TB_FILES),$(PERF_OUT)/$@/tests.list \
+	  --build-cmd '$(VERILATOR_BUILD)' --run-cmd '$(VERILATOR_RUN)' \
+	  --fail-re '$(VERILATOR_FAIL_RE)' || status=$$?; \
+	printf $(PERF_ROW) test variant seed result seconds figures; \
+	tail -n +2 $(PERF_OUT)/$@/run/results.tsv | \
+	while IFS=$$'\t' read -r bench name variant seed verdict known seconds reason log; do \
+	  figures=$$(grep -h -E '^PERF lock samples:|^worst interleaving spur:' "$$log" 2>/dev/null | \
+	    sed -e 's/^PERF lock samples: //' -e 's/^worst interleaving spur: //' | tr '\n' ' ') || true; \
+	  printf $(PERF_ROW) "$$name" "$$variant" "$$seed" "$$verdict" "$$seconds" "$${figures:-$$reason}"; \
+	done; \
+	exit $${status:-0}
