@@ -4,7 +4,8 @@ lines with shuf from a seeded byte stream, half of them in control logic (outsid
 or by a name pattern when none are given), gives each the first fault of a fixed operator list that fits (starting at a place
 set by the row number) and appends the rows to the table. `apply` copies the sources into a
 folder with one row's fault applied and writes that row's catching test as a one-line list. The
-test column reads '<bench> <test> <variant> <seed> [plusargs]', where bench is top or a unit folder."""
+test column reads '<bench> <test> <variant> <seed> [plusargs]', where bench is top or a unit folder,
+or 'equiv <unit>' for a row that no test can kill, whose unit is then proved equal by eqy."""
 import argparse
 import csv
 import hashlib
@@ -152,6 +153,11 @@ def apply(args):
     lines[number] = lines[number].replace(row["old"], row["new"])
     target.write_text("".join(lines))
     bench, test = row["test"].split(maxsplit=1)
+    if bench == "equiv":
+        # No test can kill this row: the unit named is proved equal with and without it
+        (folder / "equiv.txt").write_text(test.strip() + "\n")
+        print(f"{args.id}: {row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}")
+        return 0
     if bench == "top":
         spec = "top,tb_elb_tiadc,dv/tb/tb.f,mutant.list"
     else:
