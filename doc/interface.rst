@@ -450,18 +450,18 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x168
      - ``LOOP_ACQ``
      - RW
-     - 0x000C0C0C
+     - 0x000D0C0C
      - acquisition step exponent of the offset (bits 4:0), gain (bits 12:8)
        and skew (bits 20:16) loops, each 12 to 20
    * - 0x16C
      - ``LOOP_TRACK``
      - RW
-     - 0x00121010
+     - 0x00100F14
      - tracking step exponent, same layout, each 12 to 20
    * - 0x170
      - ``LOCK_CFG``
      - RW
-     - 0x100C0420
+     - 0x10180420
      - bits 7:0 balance block N_lock (2 to 255), bits 15:8 balance bound B,
        bits 23:16 drop bound (B to N_lock - 1), bits 31:24 alternation count
        (2 to 255)
@@ -530,7 +530,7 @@ at one ``adc_clk`` edge in the same interval.
      - conditions of the last short window: bit 0 dead input, bit 1
        over-range rate, bit 2 fs/4 tone. Bit 3 gate. Bits 7:4 stuck bit and
        bits 11:8 missing code per sub-converter, from the last long window.
-       Bits 31:16 leaky over-range counter
+       Bits 31:16 leaky over-range counter as it stands when read
    * - 0x218
      - ``MON_STUCK01``
      - RO
@@ -551,7 +551,7 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x240 + 4c
      - ``LOOP_STATE[c]``, c = 0..11
      - RO
-     - 0x00000C00
+     - 0x00000C00 (c < 8), 0x00000D00 (skews)
      - loop state of coefficient c (offsets 0 to 3, gains 4 to 7, skews 8 to
        11; in GO c = 8..11 are not mapped): bit 0 locked, bits 12:8 step
        exponent in use, bits 23:16 alternation run, bits 31:24 clamp run
@@ -566,8 +566,10 @@ the range given in its row. Bits that a row does not name as a field are
 ignored: they are stored as 0 and read 0, whatever was written. ``LOCK_CFG`` also needs B ≤ drop bound < N_lock, and a B of 0 is legal.
 Note that with an odd N_lock and B = 0 no block can pass. A ``MON_OVR`` count
 above the short window's length never trips by itself, and the leaky level
-still does. The reset value of ``LOOP_STATE[c]`` shows exponent 12
-because ``LOOP_ACQ`` resets to 12.
+still does. The reset value of ``LOOP_STATE[c]`` shows the acquisition exponent of its
+loop type, 12 for offsets and gains and 13 for skews. The defaults of
+``LOOP_ACQ``, ``LOOP_TRACK`` and ``LOCK_CFG`` were chosen with the NumPy loop
+model (``dv/model/loop_model.py``).
 
 The access returns ``pslverr`` with no change anywhere in these cases:
 
@@ -790,7 +792,7 @@ The reset synchronizer of copy i in each domain is
 Forcing ``sync_q`` of one of them low for one clock resets one copy of every
 protected register of that domain, which the other two copies outvote. A few
 single-copy registers take the reset of copy 0: the ``status`` output register
-and the bridge's read data registers. An upset in that synchronizer can clear
+and the system end's read data register. An upset in that synchronizer can clear
 ``status`` for one ``sys_clk`` cycle, and it recovers on the next.
 
 Estimator
@@ -962,7 +964,7 @@ follow one another without gaps. A short window's length is the
 ``MON_CFG`` value in force in the cycle after its first beat is sampled, and
 a long window's the value in the cycle before its first beat is sampled. The
 leaky counter's limit is read when it takes a beat, two edges after the beat
-is sampled.
+is sampled, so a limit lowered below the count takes effect on the next beat.
 
 Short window
 ~~~~~~~~~~~~
@@ -1012,7 +1014,8 @@ evaluated window.
 Long window
 ~~~~~~~~~~~
 
-Over a long window the monitor records, per sub-converter and bit, whether
+The long window looks at the raw samples, not the offset-free ones. Over a
+long window the monitor records, per sub-converter and bit, whether
 that bit was seen both 0 and 1, and counts, per sub-converter, how often each
 value of the three LSBs occurred. The long window is evaluated on edge b + 3
 after its last beat b. A bit not seen both ways is stuck, and a value of the

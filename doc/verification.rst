@@ -43,19 +43,44 @@ Testbench
      - ``elb_axis_monitor.svh``, ``elb_scoreboard.svh``
      - ``axis_tready`` patterns, block collection, and the bit-exact
        comparison
+   * - loop model
+     - ``elb_lms_model.svh``
+     - the estimator rules edge by edge: decisions, windows, settling, step
+       sequences, step values, clamps, runaways, snapshots and every
+       coefficient's loop state. It checks each estimator write at the store
+       probe as it happens and feeds the predicted coefficients to the
+       reference model, so output stays bit-exact with the loops running
+   * - monitor model
+     - ``elb_mon_model.svh``
+     - the health monitor edge by edge, from the beats at the port and the
+       configuration writes: gate, conditions, events, leaky counter, stuck
+       bits and missing codes, compared with the monitor's gate and events on
+       every edge of every test
+   * - NumPy loop model
+     - ``dv/model/loop_model.py``
+     - the loops at beat level over 2^26 samples on many seeds at once, used
+       to choose the default exponents and lock parameters, and the spur
+       figure of a frozen coefficient set
+   * - spur measurement
+     - ``dv/model/spur.py``
+     - interleaving spurs of a dumped output record on a 16,384-point FFT
    * - float model
      - ``dv/model/float_model.py``
      - an ideal floating-point correction with the same coefficients, which
        must agree with the RTL output within 1 LSB
 
-A coefficient write over APB lands on an ``adc_clk`` edge that the testbench
-only knows to lie inside the access. The scoreboard therefore looks for the one
-switch beat inside that window for which all earlier beats match the old
+With the loops running, the store's write probe (named in the specification)
+gives the landing edge of APB writes and recoveries, and the loop model checks
+every estimator write against its own prediction. Without them, a coefficient
+write over APB lands on an ``adc_clk`` edge that the testbench only knows to
+lie inside the access, and the scoreboard looks for the one switch beat inside that window for which all earlier beats match the old
 coefficients and all later ones the new set. No consistent switch beat is a
 failure.
 
-Upsets are injected by a tap module bound into every ``elb_tmr_reg`` and every
-reset synchronizer copy, which forces one bit of one copy for one clock.
+Upsets are injected by a tap module bound into every ``elb_tmr_reg``, every
+``elb_tmr_word`` and every reset synchronizer copy, which forces one bit of
+one copy for one clock. A store word keeps the flipped bit until the scrubber
+repairs it.
 
 Tests
 -----
@@ -137,40 +162,73 @@ Verilator, starting from a random initial state.
      - ``regs_coef_switch``
      - an APB coefficient write changes the output at the beat the
        specification names
+   * - estimator
+     - ``lms_dir_offset``, ``lms_dir_gain``, ``lms_dir_skew``
+     - one known mismatch per loop, the coefficient moves the right way and
+       every step matches the model (DR-1)
+   * - 
+     - ``lms_gating``, ``lms_hold_disable``
+     - over-range beats, the gate, disabled and held loops do not count, and
+       a loop disabled or held mid-window or mid-sequence does nothing more
+       (LR-5)
+   * - 
+     - ``lms_runaway``
+     - runaway and restore, with a snapshot written near the clamp
+   * - 
+     - ``lms_apb_collision``
+     - APB coefficient writes aimed at the edge of a step on the same
+       coefficient and on another
+   * - 
+     - ``lms_adc_reset``, ``lms_upset``
+     - a converter reset mid-window and an access right after it, and one
+       upset in one copy of every estimator register
+   * - 
+     - ``lms_converge``
+     - worst mismatch corners on the convergence multitone, every loop type
+       locked within 2^21 samples (DR-2, DR-5)
+   * - monitor
+     - ``mon_dead_input``, ``mon_ovr_*``, ``mon_fs4_tone``,
+       ``mon_clip_bursts``
+     - each gating condition raises its alarm within 4,096 cycles and keeps
+       the gate up while it lasts, including over-range at exactly 1 in 16 and
+       bursts of 100 beats in every 1,500 (DR-6, SR-4, LR-7)
+   * - 
+     - ``mon_multitone_clean``, ``mon_level_edge``
+     - no false gate on the worst-case multitone, and a level exactly at the
+       dead-input threshold
+   * - 
+     - ``mon_stuck_bit``, ``mon_missing_code``, ``mon_config``,
+       ``mon_upsets``, ``mon_adc_reset``
+     - stuck bits and missing codes raise their alarms without gating,
+       configuration writes, upsets in every monitor register, and resets
+   * - robustness
+     - ``robust_*``
+     - loops running from a converged set, each condition for 2^20 samples:
+       no coefficient moves more than 4 steps, alarm within 4,096 cycles
+       (LR-2, LR-3)
+   * - scrubber
+     - ``scrub_single``, ``scrub_three_way``, ``scrub_count_clear``
+     - one upset in any copy of any word is repaired within 256 cycles and
+       counted once, three-way recoveries restore the specified values
+       (SR-5, LR-6)
+   * - 
+     - ``scrub_own_state``, ``scrub_collide_*``, ``scrub_adc_reset``
+     - upsets in the scrubber itself, rewrites meeting APB writes, steps and
+       recoveries (LR-11), and a converter reset mid-pass
+   * - long runs
+     - ``perf_converge``, ``perf_spur``
+     - ``make converge`` and ``make spurs`` in Verilator, outside CI: lock
+       times on four seeds per variant, and the spur figure after 2^26
+       samples (DR-3, DR-4)
 
 Mutants
 -------
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the sources and runs the row's test, which must fail. The rows are deliberate
-test bugs, drawn once over the units' lines, half in the sample datapath and
-half in the control logic. Two rows are waived in the table with their
-reasons: one is equivalent (both versions elaborate to the same netlist), and
-one changes a reset value that is overwritten on the first clock.
-
-Planned
--------
-
-These tests wait for the units that are not in this release.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Planned test
-   * - DR-1
-     - one known mismatch per loop, the coefficient must move the right way
-       within a few windows
-   * - DR-2, DR-5
-     - convergence within 2^21 samples on several seeds, including the worst
-       mismatch corners, with no runaway
-   * - DR-3, DR-4
-     - spur run after 2^26 samples, 16,384-point FFT of held output
-   * - DR-6, SR-4
-     - over-range at 1 in 16, 1 in 15, random bursts and 100 beats in every
-       1,500: at most 4 steps in 2^20 samples, alarm within 4,096 cycles
-   * - SR-5
-     - a snapshot corrupted in the store is clamped when restored
+test bugs, drawn over the units' lines, half in the sample datapath and half
+in the control logic. A later draw added rows for the monitor, the store, the
+scrubber and the estimator. The table gives each row's disposition.
 
 Results are in the known issues page and in the README, each with the make
 target that produced it.
