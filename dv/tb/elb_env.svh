@@ -226,7 +226,8 @@ class elb_env;
   endfunction
 
   function int unsigned failures();
-    return errors + sb.errors + axis.protocol_errors + apb.protocol_errors + lms_model.errors;
+    return errors + sb.errors + axis.protocol_errors + apb.protocol_errors + lms_model.errors
+        + mon_model.errors;
   endfunction
 
 endclass

@@ -97,11 +97,15 @@ interface elb_probe_if (
   logic            [STORE_ADDR_W-1:0] store_write_index;
   logic            [STORE_DATA_W-1:0] store_write_data;
   logic            [             1:0] store_write_source;
+  // Monitor gate and events
+  logic                               mon_gate;
+  logic            [  MON_EVENTS-1:0] mon_events;
 
   clocking mon_cb @(posedge clk);
     default input #1step;
     input ram_wr_en, ram_wr_data, edge_count;
     input store_write_valid, store_write_index, store_write_data, store_write_source;
+    input mon_gate, mon_events;
   endclocking
 endinterface
 

@@ -79,6 +79,8 @@ module tb_elb_tiadc
     assign probe_if.store_write_index  = u_dut.u_tiadc.u_store.write_index;
     assign probe_if.store_write_data   = u_dut.u_tiadc.u_store.write_data;
     assign probe_if.store_write_source = u_dut.u_tiadc.u_store.write_source;
+    assign probe_if.mon_gate           = u_dut.u_tiadc.u_health_mon.mon_lms_gate;
+    assign probe_if.mon_events         = u_dut.u_tiadc.u_health_mon.mon_events;
   end else begin : g_go
     elb_tiadc_go u_dut (
         .adc_clk       (adc_clk),
@@ -113,6 +115,8 @@ module tb_elb_tiadc
     assign probe_if.store_write_index  = u_dut.u_tiadc.u_store.write_index;
     assign probe_if.store_write_data   = u_dut.u_tiadc.u_store.write_data;
     assign probe_if.store_write_source = u_dut.u_tiadc.u_store.write_source;
+    assign probe_if.mon_gate           = u_dut.u_tiadc.u_health_mon.mon_lms_gate;
+    assign probe_if.mon_events         = u_dut.u_tiadc.u_health_mon.mon_events;
   end
 
   // Test
