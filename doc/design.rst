@@ -169,32 +169,38 @@ The estimator (``elb_lms``) sits beside the FIFO write side and looks at the
 same corrected beat, so it sees every beat whether or not the FIFO takes it.
 It has two parts with a narrow interface between them.
 
-The vote unit (``elb_lms_vote``) holds one beat back, because the skew
-decision of sub-converter 3 in the last group needs lane 0 of the next beat.
-It turns each beat into ten small decisions (four offsets, three gains and
-three skews), registers them, and adds them into one window sum per
-decision on the next edge. Gating is done per loop type at that point, with
-the monitor gate, the loop enables and holds and the beat's over-range flags
-sampled when the beat left the datapath. When a type's 256th counted beat
-goes in, the unit latches the signs of that type's sums and tells the step
-engine.
+The vote unit (``elb_lms_vote``) turns each beat into ten small decisions
+(four offsets, three gains and three skews). Everything that stays inside one
+beat is formed and summed before the hold register, so the held beat is only
+the 74 bits that the next beat still needs: the skew decision of
+sub-converter 3 in the last group compares against lane 0 of the next beat.
+Magnitudes are compared through the sign of (a - b)(a + b), so no absolute
+value is formed. Gating is done per loop type when the decisions enter the
+window sums, with the monitor gate, the loop enables and holds and the beat's
+over-range flags sampled when the beat left the datapath. When a type's 256th
+counted beat goes in, the unit latches the signs of that type's sums and tells
+the step engine.
 
-The step engine (``elb_lms_step``) then walks the coefficients of the types
-that closed, one slot at a time, through the store's single write port. A
-slot reads the voted word, adds or subtracts the step, clamps, and requests
-the write in the same cycle, so nothing else can land between the read and
-the write. The step size, the clamp bounds and the direction are prepared a
-cycle ahead so that the read-to-request path is an adder and a compare. If the
-bridge wins the port on the same word the step is dropped, and on another word
-the slot simply tries again. Each coefficient has a small state machine
-(alternation run, clamp run, balance block and gear) that is updated by its
-own slots only. Lock, the gear shift and runaway all come out of that state.
+The step engine (``elb_lms_step``) registers the close and then walks the
+coefficients of the types that closed, one slot at a time, through the store's
+single write port. A slot reads the voted word, adds or subtracts the step,
+clamps, and requests the write in the same cycle, so nothing else can land
+between the read and the write. To fit that in 12.5 ns, the slot mux is an
+AND-OR driven by a one-hot select decoded a cycle ahead, the step size and the
+common-mode directions of g_0 and s_0 are registered a cycle ahead, and the
+clamp test compares the read value against bounds with the step already folded
+in (v >= high - step), in parallel with the adder. If the bridge wins the port
+on the same word the step is dropped, and on another word the slot tries again.
+A slot whose loop type was disabled or held after the close does nothing.
+Each coefficient has a small state machine (``elb_lms_coef``: alternation run,
+clamp run, balance block and gear) that is updated by its own slots only.
+Lock, the gear shift and runaway all come out of that state.
 
-While a sequence runs, and for DP + 2 beats after its last slot, the vote
-unit counts nothing. Those beats were corrected, or at least entered the
+While a sequence runs, and for DP + 3 beats (GOS) or DP + 2 beats (GO) after
+its last slot, the vote unit counts nothing. Those beats were corrected, or at least entered the
 correction, with a set that the sequence was still changing, and a window
 that mixed them would vote partly on stale coefficients. With GOS this costs
-about 24 beats after every 256, which the loop model takes into account.
+about 25 beats after every 256, which the loop model takes into account.
 
 Health monitor
 --------------
@@ -209,8 +215,9 @@ window. At the end of a window the compares are prepared on one edge and the
 gate, the condition flags and the alarm events change together on the next,
 five edges after the window's last beat was sampled. There is no divide
 anywhere: the window lengths are powers of two, so the dead-input threshold
-is shifted, and the fs/4 test compares 256 (|I| + |Q|) against r A, with the
-product formed in two halves of r over the two edges.
+is shifted, and the fs/4 test compares 256 (|I| + |Q|) against r A. The
+product r A is kept as a carry-save pair of words on the first of the two
+edges, and a single subtraction does the compare on the second.
 
 The leaky over-range counter runs beat by beat, outside the windows. It makes
 the over-range condition sticky while clipping keeps coming back, which the
@@ -235,5 +242,6 @@ through a registered mux, compares them on the next cycle, and then either
 does nothing, requests a rewrite of the vote at the lowest priority, or
 requests a recovery at the highest. A rewrite is only counted when it is
 granted, and it is cancelled when any granted write hit the same word after
-its copies were read, so a scrub can never put back a stale value. With 33
-words a pass takes 33 cycles, well inside the 256-cycle target.
+its copies were read, so a scrub can never put back a stale value. A recovery
+is cancelled in the same case. With 33 words a pass takes 33 cycles, well
+inside the 256-cycle target.

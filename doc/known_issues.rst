@@ -1,52 +1,38 @@
 Known issues
 ============
 
-Every test in the test lists passes, so no test is listed as a known failure
-(``dv/tests/known_issues.list`` is empty). The items below are features not
-yet built, targets not yet measured, checks not yet run, and weaknesses that
-were found by review or by a test and are accepted for now. Each has its
-reason.
+Every line of the test lists passes, so ``dv/tests/known_issues.list`` is
+empty. The items below are targets that are missed, checks that are not run
+yet, and weaknesses found by review, by a test or by the loop model that are
+accepted for now. Each has its reason.
 
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Reason
-   * - LMS estimator (offset, gain and skew loops, lock, runaway, snapshots
-       taken by the loops)
-     - later work. Coefficients are held at the values written over APB, and
-       the status loop-lock bits read 0.
-   * - health monitor (stuck bits, missing codes, level, over-range rate and
-       fs/4 detectors, loop gate)
-     - later work. Only the per-sub-converter over-range capture and its
-       alarm exist.
-   * - scrubber (one word per cycle, correction counter, three-way recovery
-       and TMR alarm)
-     - later work. Each triplicated register already reloads every copy
-       from its vote on every clock, which repairs a single upset, but a
-       three-way disagreement is neither detected nor recovered.
-
-Targets not measured
---------------------
+Targets missed
+--------------
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Reason
-   * - convergence within 2^21 samples
-     - needs the estimator
-   * - interleaving spurs at or below -66 dBc (GOS)
-     - needs the estimator. The differentiator table alone is estimated at
-       -74.3 dBc for 1% skew (``dv/model/gen_diff_table.py``), which is an
-       estimate from the derivative error, not an FFT of the output.
-   * - robustness to dead input, over-range and fs/4 tones
-     - needs the estimator and the health monitor
-   * - every protected word scrubbed within 256 cycles
-     - needs the scrubber
+     - Result and reason
+   * - interleaving spurs at or below -66 dBc (GOS) after convergence
+     - missed. The loop model gives a worst image spur of -53.0 dBc (median
+       -57.6 dBc) and a worst offset spur of -65.3 dBc over 8 seeds after
+       2^26 samples at the default settings (``make loop-model``). The gain
+       and skew votes are weak near convergence (a bias of about 7.6 per 1%
+       of gain error against a noise of about 30 per window), so the balance
+       block cannot tell 1% of error from equilibrium: coefficients lock and
+       gear down early, and the residual gain and skew errors after 2^26
+       samples are still 0.1% to 0.2%. Two sets of settings were tried in the
+       model (the tracking exponents 20/16/16 and 20/15/16, the second now
+       the default), and a gear step only after several passing blocks was
+       tried as an experiment. Meeting the target needs a change to the
+       estimator's lock and gear rules, not to its defaults.
+   * - lock "within 2^21 samples" as a statement about convergence
+     - the lock rule is met (every loop type locks within 2^21 samples on
+       every seed run), but lock does not mean converged. Starting from a 1%
+       gain error, about half of the lock events in the loop model happen with
+       more than 0.5% of error left. Lock says that a coefficient is in the
+       noise band of its current step.
 
 Checks not run
 --------------
@@ -56,26 +42,26 @@ Checks not run
 
    * - Check
      - Reason
+   * - coverage and formal proofs in CI
+     - every unit now runs at the top level, so these CI steps are due.
+       ``make coverage`` exists but was not run on this release, and its test
+       plan cover points are not collected. No SymbiYosys proof has been
+       written yet.
+   * - layout, equivalence and gate-level simulation of this release
+     - ``make pnr``, ``make equiv`` and ``make gls`` were not run after the
+       estimator, the monitor and the scrubber were added. The figures in the
+       README for them are from the release before.
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
-       and setup and hold slack at both corners only. The router warns that
-       few SRAM macro pins line up with the routing tracks, and it still
-       routes them without violations.
-   * - gate-level simulation beyond one test
-     - ``make gls`` runs ``stream_random_ready`` on the synthesized netlist
-       of each variant. The routed netlist is not simulated, and the upset
-       tests cannot run on a netlist.
-   * - coverage and formal proofs in CI
-     - these CI steps start once every unit runs at the top level.
-       ``make coverage`` already measures 93.0% of lines and 95.2% of
-       branches. The misses are lines inside functions called from
-       continuous assignments, which Verilator does not count, a variant
-       test that is constant in each build, and the hold side of registers
-       that load on every cycle. The test plan's cover points are not
-       collected yet, and no formal proof has been run.
-   * - random initial state in the simulator
-     - every test also runs in Verilator from a random initial state. The
-       simulator runs start from X with four-state checks.
+       and setup and hold slack at both corners only.
+   * - the spur run at the top level on more than two seeds
+     - ``make spurs`` runs 2^26 samples in Verilator, about 80 minutes per
+       seed, so it runs two GOS seeds. The GO figure is not reported, because
+       GO does not correct the skew that the test converter applies.
+   * - APB access in the first cycle after a converter reset that succeeds
+     - every such access in the tests returned PSLVERR, which the
+       specification allows. The branch where it completes normally is not
+       exercised.
 
 Accepted weaknesses
 -------------------
@@ -85,23 +71,46 @@ Accepted weaknesses
 
    * - Weakness
      - Reason
+   * - offsets that are not yet known look like an fs/4 tone, and below
+       about -9 dBFS they keep the gate up so that the offset loop never
+       learns them
+     - a blind estimator cannot tell the two apart. The specification asks
+       software to load starting offsets in that case (review LR-4).
+   * - a coefficient and its snapshot both hit in at least two copies: the
+       recovery restores a corrupted snapshot, limited to range
+     - needs four or more upsets in two words. A step can also read a word
+       hit in two copies before the scrubber visits it (review LR-12).
+   * - a snapshot that waits for the write port copies the coefficient as
+       it is then, which may be a value that software wrote in the meantime
+     - needs an APB write of that coefficient in the one or two cycles
+       between a step and its snapshot (review LR-13).
+   * - the skew decision responds little to signal content above fs/4
+     - a single 1% skew on a 0.05 to 0.45 fs multitone moved only 2 steps
+       in 96 windows, so the skew direction test uses tones from 0.05 to
+       0.2 fs. The convergence tests keep the full band.
+   * - an upset in the estimator's per-beat decision registers or in the
+       monitor's sums can change one beat's decisions or one window's
+       statistics
+     - these are data registers with one copy, like the sample datapath, as
+       the specification states.
    * - an upset in the reset synchronizer of copy 0 can clear the ``status``
-       output register and the bridge's read data register for one cycle
+       output register and the system end's read data register for one cycle
      - these single-copy registers take the reset of copy 0. ``status``
        recovers on the next ``sys_clk`` edge, and the read data register is
        only read while an answer is pending.
    * - an upset in a datapath flop corrupts the samples that pass through it
      - the datapath is not triplicated, as the requirements accept
-   * - two mutant rows are waived
-     - M020 is equivalent (both versions elaborate to the same netlist), and
-       M031 changes a reset value that is overwritten on the first clock.
-       The reasons are in the table.
-   * - the stream tests run with identity gain, so the output's fraction bits
-       are zero there
-     - a stuck-at-zero fraction bit of ``axis_tdata`` planted in a netlist
-       passed ``stream_random_ready``. The datapath tests use random
-       coefficients and do see those bits.
    * - a converter-side access during which the converter domain enters reset
        may complete normally if the converter side had already answered
-     - the answer crosses a synchronizer, so the system side cannot tell. A
-       write that landed is undone by the reset.
+     - the answer crosses a synchronizer, so the system side cannot tell. The
+       value read is the one from before the reset, and a write that landed
+       is undone by the reset.
+   * - the system reset test allows an overflow alarm after the reset when
+       the FIFO held more than 64 - 2L entries as the reset came
+     - a block refused just before the write side learns of a short system
+       reset is a real overflow, and its alarm reaches the system side after
+       the reset. The margin of one extra block for the pointer synchronizers
+       is a judgement of the testbench.
+   * - two mutant rows are waived
+     - M031 and M042 change reset values that are overwritten on the first
+       clock and never read before that. The reasons are in the table.

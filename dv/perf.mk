@@ -33,3 +33,14 @@ converge spurs:
 	  printf $(PERF_ROW) "$$name" "$$variant" "$$seed" "$$verdict" "$$seconds" "$${figures:-$$reason}"; \
 	done; \
 	exit $${status:-0}
+
+# The NumPy loop model at the reset values of the loop words: lock times on 8 seeds per variant
+# and the spur figure of the set frozen after 2^26 samples
+.PHONY: loop-model
+
+loop-model:
+	@mkdir -p $(PERF_OUT)
+	@status=0; \
+	python3 dv/model/loop_model.py --seeds 8 --variant gos --lock-errors | tee $(PERF_OUT)/loop-model-gos.txt || status=$$?; \
+	python3 dv/model/loop_model.py --seeds 8 --variant go --no-spurs | tee $(PERF_OUT)/loop-model-go.txt || status=$$?; \
+	exit $$status

@@ -137,10 +137,9 @@ module elb_apb_regs
   logic                                run;
   logic                                access;
   word_addr_t                          word_addr;
-  word_addr_t                          store_offset;
-  logic             [STORE_ADDR_W-1:0] store_index;
   logic                                sys_hit;
   logic                                store_word_hit;
+  logic                                skew_hit;
   logic                                store_hit;
   logic                                conv_reg_hit;
   logic                                read_only;
@@ -183,8 +182,6 @@ module elb_apb_regs
 
   // Address decode
   assign word_addr    = word_of(apb_paddr);
-  assign store_offset = word_addr - WORD_CONV_BASE;
-  assign store_index  = STORE_ADDR_W'(store_offset);
 
   always_comb begin
     sys_hit      = 1'b0;
@@ -216,8 +213,14 @@ module elb_apb_regs
     endcase
   end
 
-  assign store_word_hit = word_addr >= WORD_CONV_BASE && store_offset < WORD_ADDR_W'(STORE_WORDS);
-  assign store_hit = store_word_hit && (VARIANT == VARIANT_GOS || !skew_word(store_index));
+  // Store words by constant address ranges, so that no subtraction sits in front of pready
+  assign store_word_hit = word_addr >= WORD_CONV_BASE
+                       && word_addr < WORD_CONV_BASE + word_addr_t'(STORE_WORDS);
+  assign skew_hit = (word_addr >= WORD_CONV_BASE + word_addr_t'(WORD_SKEW)
+                  && word_addr < WORD_CONV_BASE + word_addr_t'(WORD_SNAP_GAIN))
+                 || (word_addr >= WORD_CONV_BASE + word_addr_t'(WORD_SNAP_SKEW)
+                  && word_addr < WORD_CONV_BASE + word_addr_t'(WORD_FRAME_CFG));
+  assign store_hit = store_word_hit && (VARIANT == VARIANT_GOS || !skew_hit);
 
   assign bad_access = !(sys_hit || store_hit || conv_reg_hit) || (apb_pwrite && read_only);
   assign bridge_start = access && (store_hit || conv_reg_hit) && !bad_access;
@@ -480,6 +483,7 @@ module elb_apb_regs
 
   assign apb_pready  = local_access || (bridge_ready && run);
   assign apb_pslverr = local_access ? bad_access : bridge_error;
-  assign apb_prdata  = local_access ? local_rdata : response_data_q;
+  // Read data only counts with an OKAY response, so it follows the system register decode alone
+  assign apb_prdata  = sys_hit ? local_rdata : response_data_q;
 
 endmodule

@@ -53,14 +53,20 @@ module elb_health_mon
   localparam int unsigned IQ_W = BEAT_IQ_W + MON_SHORT_LOG_MAX;
   localparam int unsigned TONE_W = IQ_W;
   localparam int unsigned PRODUCT_W = RATIO_W + TOTAL_W;
-  localparam int unsigned RATIO_HALF = RATIO_W / 2;
-  localparam int unsigned PART_W = RATIO_HALF + TOTAL_W;
+  localparam int unsigned COMPARE_W = PRODUCT_W + 2;
 
   localparam int unsigned OVER_W = MON_SHORT_LOG_MAX + 1;
   localparam logic [LEAKY_W-1:0] LEAKY_TRIP_LEVEL = LEAKY_W'(LEAKY_TRIP);
   localparam int unsigned LEAKY_SUM_W = LEAKY_W + 1;
 
   typedef logic [SUBADCS-1:0][BEAT_LEVEL_W-1:0] beat_level_t;
+
+  // Three words to a sum word and a carry word
+  function automatic logic [2*(RATIO_W+LEVEL_W+2)-1:0] carry_save(
+      input logic [RATIO_W+LEVEL_W+1:0] a, input logic [RATIO_W+LEVEL_W+1:0] b,
+      input logic [RATIO_W+LEVEL_W+1:0] c);
+    return {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1};
+  endfunction
   typedef logic [SUBADCS-1:0][LEVEL_W-1:0] level_t;
 
   // Window position of a beat, carried down the pipeline
@@ -157,16 +163,17 @@ module elb_health_mon
   judge_t                                           judge_d;
   judge_t                                           judge_s4;
   logic        [          TONE_W-1:0]               tone_s4;
-  logic        [          PART_W-1:0]               ratio_low;
-  logic        [          PART_W-1:0]               ratio_high;
-  logic        [          PART_W-1:0]               ratio_low_s4;
-  logic        [          PART_W-1:0]               ratio_high_s4;
+  logic        [       PRODUCT_W-1:0]               ratio_sum;
+  logic        [       PRODUCT_W-1:0]               ratio_carry;
+  logic        [       PRODUCT_W-1:0]               ratio_sum_s4;
+  logic        [       PRODUCT_W-1:0]               ratio_carry_s4;
+  logic        [       COMPARE_W-1:0]               tone_margin;
 
   // Judgement
   logic        [         LEVEL_W-1:0]               dead_level;
   logic        [          TONE_W-1:0]               tone;
   logic        [       PRODUCT_W-1:0]               tone_scaled;
-  logic        [       PRODUCT_W-1:0]               ratio_scaled;
+
   conditions_t                                      conditions_d;
   conditions_t                                      conditions_q;
   logic                                             window_bad;
@@ -416,18 +423,25 @@ module elb_health_mon
   ) + $unsigned(
       sum_q_s3[IQ_W-1] ? -sum_q_s3 : sum_q_s3
   );
-  // r A in two halves of r, added on the evaluation edge
-  // Each half is four shifted copies of A, which synthesis builds as a short adder tree and
-  // not as a wide multiplier
+  // r A as eight shifted copies of A, reduced to a sum and a carry word by carry-save adders.
+  // No carry propagates before the evaluation edge, where one subtraction does the compare.
   always_comb begin
-    ratio_low  = '0;
-    ratio_high = '0;
-    for (int unsigned bit_index = 0; bit_index < RATIO_HALF; bit_index++) begin
-      if (cfg_fs4_ratio[bit_index]) ratio_low = ratio_low + (PART_W'(total_s3) << bit_index);
-      if (cfg_fs4_ratio[RATIO_HALF+bit_index]) begin
-        ratio_high = ratio_high + (PART_W'(total_s3) << bit_index);
-      end
+    logic [PRODUCT_W-1:0] terms[RATIO_W];
+    logic [PRODUCT_W-1:0] level1[6];
+    logic [PRODUCT_W-1:0] level2[4];
+    logic [PRODUCT_W-1:0] level3[3];
+    for (int unsigned bit_index = 0; bit_index < RATIO_W; bit_index++) begin
+      terms[bit_index] = cfg_fs4_ratio[bit_index] ? (PRODUCT_W'(total_s3) << bit_index) : '0;
     end
+    {level1[0], level1[1]} = carry_save(terms[0], terms[1], terms[2]);
+    {level1[2], level1[3]} = carry_save(terms[3], terms[4], terms[5]);
+    level1[4] = terms[6];
+    level1[5] = terms[7];
+    {level2[0], level2[1]} = carry_save(level1[0], level1[1], level1[2]);
+    {level2[2], level2[3]} = carry_save(level1[3], level1[4], level1[5]);
+    {level3[0], level3[1]} = carry_save(level2[0], level2[1], level2[2]);
+    level3[2] = level2[3];
+    {ratio_sum, ratio_carry} = carry_save(level3[0], level3[1], level3[2]);
   end
 
   elb_tmr_reg #(
@@ -454,9 +468,9 @@ module elb_health_mon
 
   always_ff @(posedge clk) begin
     if (ctrl_s3.eval) begin
-      tone_s4       <= tone;
-      ratio_low_s4  <= ratio_low;
-      ratio_high_s4 <= ratio_high;
+      tone_s4        <= tone;
+      ratio_sum_s4   <= ratio_sum;
+      ratio_carry_s4 <= ratio_carry;
     end
   end
 
@@ -466,9 +480,11 @@ module elb_health_mon
                                  || (conditions_q.over_range && judge_s4.leaky_live);
 
   // 256 (|I| + |Q|) against r A, both exact
+  // r A is below 2^32, so the sum and carry words add without overflow, and the difference
+  // needs two more bits for its sign
   assign tone_scaled = {tone_s4, RATIO_W'(0)};
-  assign ratio_scaled = PRODUCT_W'(ratio_low_s4) + (PRODUCT_W'(ratio_high_s4) << RATIO_HALF);
-  assign conditions_d.fs4 = tone_scaled > ratio_scaled;
+  assign tone_margin = COMPARE_W'(tone_scaled) - COMPARE_W'(ratio_sum_s4) - COMPARE_W'(ratio_carry_s4);
+  assign conditions_d.fs4 = !tone_margin[COMPARE_W-1] && (tone_margin != '0);
 
   assign window_bad = |conditions_d;
 

@@ -32,7 +32,7 @@ module elb_lms_vote
   // Beats skipped after the last slot of a step sequence
   localparam int unsigned SETTLE_BEATS = HAS_SKEW ? VOTE_SETTLE_GOS : VOTE_SETTLE_GO;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_BEATS + 1);
-  localparam logic [SETTLE_W-1:0] SETTLE_LOAD = SETTLE_W'(SETTLE_BEATS);
+  localparam logic [SETTLE_W-1:0] SETTLE_LOAD = SETTLE_W'(SETTLE_BEATS - 1);
 
   localparam logic [WINDOW_COUNT_W-1:0] WINDOW_LAST = WINDOW_COUNT_W'(VOTE_WINDOW - 1);
 
@@ -144,6 +144,7 @@ module elb_lms_vote
   logic                                         sequence_q;
   logic                                         sequence_d;
   logic                                         sequence_end;
+  logic                                         done_q;
   logic       [       SETTLE_W-1:0]             settle_q;
   logic       [       SETTLE_W-1:0]             settle_d;
   logic                                         settle_en;
@@ -352,9 +353,22 @@ module elb_lms_vote
     end
   end
 
-  // A close opens the step sequence, whose last slot starts the settle count
-  assign sequence_end = sequence_q && step_vote_done;
-  assign sequence_d = (|close) || (sequence_q && !step_vote_done);
+  // A close opens the step sequence, whose last slot starts the settle count. The end is
+  // registered for timing, and the settle count is one shorter to make up for it, so the
+  // same entries are skipped.
+  elb_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_done_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (step_vote_done),
+      .q     (done_q)
+  );
+
+  assign sequence_end = sequence_q && done_q;
+  assign sequence_d = (|close) || (sequence_q && !done_q);
 
   assign settle_en = sequence_end || (settle_q != '0);
   assign settle_d = sequence_end ? SETTLE_LOAD : settle_q - SETTLE_W'(1);
