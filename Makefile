@@ -31,7 +31,7 @@ include dv/perf.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test coverage synth pnr gls equiv mutant mutant-equiv mutants tools-check clean
+.PHONY: ci lint elab test coverage synth pnr gls equiv mutant mutant-equiv mutants mutant-proofs tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
@@ -210,17 +210,18 @@ mutant-equiv:
 	  if [ $$status = 0 ] && grep -q 'DONE (PASS' eqy.log; then echo "$(ID) proved equivalent"; \
 	  else echo "$(ID) not proved equivalent (exit $$status)"; tail -5 eqy.log; exit 1; fi
 
-# Every row of the mutant table that is not waived must be killed by its test or proved equivalent
-mutants:
+# Every row of the mutant table that is not waived must be killed by its test (make mutants, in
+# CI) or proved equivalent (make mutant-proofs, outside CI, because the proofs take minutes each)
+mutants mutant-proofs:
 	@mkdir -p $(BUILD)/mutants
-	@python3 dv/mutants/mutants.py list | xargs -P $(JOBS) -I{} sh -c \
+	@python3 dv/mutants/mutants.py list $(if $(filter mutant-proofs,$@),--proofs) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory mutant ID={} > $(BUILD)/mutants/{}.log 2>&1; \
 	   echo "{} $$? $$(grep -c "proved equivalent" $(BUILD)/mutants/{}.log)"' \
-	  | sort > $(BUILD)/mutants/summary.txt
+	  | sort > $(BUILD)/mutants/summary-$@.txt
 	@awk '$$2 == 0 && $$3 == 0 { killed++ } $$2 == 0 && $$3 > 0 { proved++ } \
 	  $$2 != 0 { print "mutant " $$1 " not killed, see $(BUILD)/mutants/" $$1 ".log"; bad++ } \
 	  END { print killed + 0 " mutants killed, " proved + 0 " proved equivalent, " bad + 0 " not killed"; \
-	  exit bad > 0 || killed == 0 }' $(BUILD)/mutants/summary.txt
+	  exit bad > 0 || killed + proved == 0 }' $(BUILD)/mutants/summary-$@.txt
 
 # CI runs the checks and fails if any failed
 ci:

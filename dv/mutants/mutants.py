@@ -171,7 +171,8 @@ def apply(args):
 
 def listing(args):
     for row in read_table(args.table):
-        if not row.get("waiver"):
+        proof = row["test"].startswith("equiv ")
+        if not row.get("waiver") and proof == args.proofs:
             print(row["id"])
     return 0
 
@@ -193,6 +194,8 @@ def main():
     apply_parser.add_argument("out")
     list_parser = commands.add_parser("list", help="the rows that are not waived")
     list_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    list_parser.add_argument("--proofs", action="store_true",
+                             help="the rows proved equivalent instead of the rows killed by a test")
     args = parser.parse_args()
     return {"draw": draw, "apply": apply, "list": listing}[args.command](args)
 
