@@ -215,7 +215,7 @@ window. At the end of a window the compares are prepared on one edge and the
 gate, the condition flags and the alarm events change together on the next,
 five edges after the window's last beat was sampled. There is no divide
 anywhere: the window lengths are powers of two, so the dead-input threshold
-is shifted, and the fs/4 test compares 256 (|I| + |Q|) against r A. The
+is shifted, and the fs/4 test compares ``256 (|I| + |Q|)`` against r A. The
 product r A is kept as a carry-save pair of words on the first of the two
 edges, and a single subtraction does the compare on the second.
 

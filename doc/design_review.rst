@@ -24,20 +24,21 @@ First review
      - high
      - A positive offset vote raises o_k. The specification states each
        loop's direction against its formula.
-     - Not built yet (estimator). A directed test per loop is planned.
+     - ``lms_dir_offset``, ``lms_dir_gain``, ``lms_dir_skew``
    * - DR-2
      - At one step of error a 256-beat vote is mostly noise, so 16
        alternating steps take about 2^16 windows and lock within 2^21
        samples is rare.
      - high
      - Lock by a balance test over the last N_lock steps.
-     - Not built yet (estimator).
+     - ``lms_converge``, ``make converge`` and ``make loop-model``
    * - DR-3
      - At a 2^-12 step the loops wander enough to leave spurs near -51 dBc.
      - high
      - The step exponent grows after lock towards a tracking exponent, and
        spurs are measured after 2^26 samples.
-     - Not built yet (estimator).
+     - ``make loop-model`` and ``make spurs``. The target is missed (see the
+       known issues and LR-1).
    * - DR-4
      - The best 15-tap antisymmetric differentiator errs by 0.16 rad/sample
        over 0.05 to 0.45 fs, a -56 dBc spur at 1% skew.
@@ -46,19 +47,22 @@ First review
        -74 dBc). 23 taps missed the 3 dB margin once quantized.
      - ``dv/model/gen_diff_table.py`` reports the error of the quantized
        table, and ``dp_float`` bounds the GOS correction error against an
-       ideal derivative to 1 LSB. The spur run waits for the estimator.
+       ideal derivative to 1 LSB. ``make loop-model`` measures the spurs of
+       the whole loop.
    * - DR-5
      - Sub-converter 0 at +3% and k at -3% needs g_k = 1.062, outside the
        clamp.
      - high
      - Common-mode steps on g_0 and s_0 centre the set.
-     - Not built yet (estimator).
+     - ``lms_converge`` and ``make converge`` at the worst corners, with no
+       runaway
    * - DR-6
      - Over-range on 1 beat in 15.99 gives 4 per 64-beat window, so a "more
        than 1 in 16" gate never rises.
      - high
      - Gate on 3 or more over-range beats in 64, with a hold-off.
-     - Not built yet (health monitor).
+     - ``mon_ovr_even15``, ``mon_ovr_even16``, ``mon_ovr_random12`` and the
+       ``robust_ovr_*`` cases
    * - DR-7
      - L = 48 with ``axis_tready`` high: the late read pointer makes the room
        check refuse a block and drop data with no backpressure.
@@ -144,14 +148,15 @@ Second review
      - medium
      - A leaky over-range counter holds the gate while it is not empty. The
        rule is in the specification.
-     - Not built yet (health monitor).
+     - ``mon_ovr_bursts`` and ``robust_ovr_bursts``
    * - SR-5
      - A snapshot written over APB can hold a gain of 1.5, which a later
        recovery copies into the coefficient.
      - medium
      - Snapshot writes are range-checked like coefficients, and values
        restored from a snapshot are clamped.
-     - ``regs_clamps``. The restore clamp waits for the estimator.
+     - ``regs_clamps``, and ``scrub_three_way`` restores coefficients from
+       snapshots forced out of range inside the store
 
 Loop units review
 -----------------
@@ -183,7 +188,8 @@ done about each.
        the spur target is measured after 2^26 samples. The defaults of
        ``LOCK_CFG``, ``LOOP_ACQ`` and ``LOOP_TRACK`` were set from the NumPy
        loop model.
-     - ``dv/model/loop_model.py``, ``perf_converge``, ``perf_spur``
+     - ``make loop-model`` and ``make converge``. The spur target stays
+       missed and is a known issue.
    * - LR-2
      - With every sub-converter offset above 16 LSB, a removed input still
        reads a level above the dead-input threshold, the gate falls and the
@@ -191,13 +197,14 @@ done about each.
      - high
      - The monitor works on samples less the voted offset of their
        sub-converter.
-     - ``mon_dead_input`` and the dead-input robustness case
+     - ``mon_dead_input``, ``mon_level_edge``, ``robust_dead_input`` and
+       ``robust_dead_offset48``
    * - LR-3
      - A lone fs/4 tone under a common offset of 40 LSB reads a ratio under
        the threshold, so the offset loop learns the tone.
      - high
      - The same offset removal gives a ratio of 1 again.
-     - ``mon_fs4_tone`` and the fs/4 robustness case
+     - ``mon_fs4_tone`` and ``robust_fs4_tone``
    * - LR-4
      - Unknown offsets of ±48 LSB look like an fs/4 tone. Below about -9 dBFS
        the gate never falls and the offset loop never learns them.
@@ -212,7 +219,7 @@ done about each.
      - medium
      - A slot whose loop type is disabled or held in the slot's cycle does
        nothing.
-     - ``lms_hold_disable``
+     - ``lms_hold_disable`` and ``lms_gating``
    * - LR-6
      - Copies v, v^1 and v^2 are "all different" but the vote is v, and the
        specification defined the three-way case two ways.
@@ -226,7 +233,8 @@ done about each.
      - medium
      - The rate condition also holds while the leaky counter is at 240 or
        more, which it reaches only above 1 in 16.
-     - ``mon_over_range``
+     - ``mon_ovr_even15`` and ``mon_ovr_bursts``. No test runs a 16-beat
+       window at 1 in 8.
    * - LR-8
      - The long-window field is four bits but allowed 16.
      - low
@@ -252,7 +260,7 @@ done about each.
      - A recovery is cancelled, like a rewrite, when the word was written on
        the edge that read it. An APB write that meets a recovery lands on
        the next edge.
-     - ``scrub_collisions``
+     - ``scrub_collide_recovery`` and ``scrub_collide_apb``
    * - LR-12
      - A coefficient and its snapshot both hit three ways: the recovery
        restores a corrupted snapshot, limited to range. A step can also read

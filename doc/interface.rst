@@ -812,7 +812,7 @@ Decisions
 The estimator sees every corrected output beat y (12.4, after saturation)
 whether or not the FIFO admits it. Within a beat, group j (j = 0..3) is lanes
 4j to 4j+3, and y_k of a group is its sample of sub-converter k. sign(0) is
-0, and |y| is exact (|-32768| = 32768).
+0, and ``|y|`` is exact (``|-32768| = 32768``).
 
 .. list-table::
    :header-rows: 1
@@ -824,10 +824,10 @@ whether or not the FIFO admits it. Within a beat, group j (j = 0..3) is lanes
      - Σ_j sign(y_k)
      - raises o_k, because y = g·x - o
    * - gain, k = 1..3
-     - Σ_j sign(|y_0| - |y_k|)
+     - ``Σ_j sign(|y_0| - |y_k|)``
      - raises g_k
    * - skew, k = 1..3 (GOS)
-     - Σ_j sign(|y_k - y_(k-1)| - |y_(k+1) - y_k|), where y_(k+1) of
+     - ``Σ_j sign(|y_k - y_(k-1)| - |y_(k+1) - y_k|)``, where y_(k+1) of
        sub-converter 3 is y_0 of the next group, and for group 3 that is
        lane 0 of the next beat
      - lowers s_k, because a larger left gap means that sub-converter k
@@ -926,7 +926,7 @@ after arbitration, not a runaway) updates the state in this order:
 2. The block's step count rises by one and its net movement by +1 or -1.
    When the step count reaches or passes N_lock (which can happen when
    N_lock is lowered mid-block), the block ends: it passes when
-   |net| ≤ B and is excessive when |net| > drop bound, and then both restart
+   ``|net| ≤ B`` and is excessive when ``|net| > drop bound``, and then both restart
    at zero.
 3. In ACQUIRE, the coefficient locks when the alternation run reaches or
    passes the alternation count or when a block ends and passes. On lock the gear and
@@ -974,7 +974,7 @@ less the voted offset of its sub-converter in whole LSB, rounded down, with
 o_k as it stands in the cycle after the beat is sampled. This keeps a common
 offset from hiding a dead input or diluting an fs/4 tone once the offsets are
 known. Over a short window the monitor sums, per sub-converter k, the level
-A_k = Σ|x'| of its samples. It also forms I = Σ(x'_0 - x'_2) and
+``A_k = Σ|x'|`` of its samples. It also forms I = Σ(x'_0 - x'_2) and
 Q = Σ(x'_1 - x'_3) over every group of every beat, with x'_k the group's
 sample of sub-converter k, and A = A_0 + A_1 + A_2 + A_3. It counts R, the
 beats with any over-range bit set. A leaky counter, which is not reset by
@@ -994,9 +994,9 @@ are:
   the leaky counter is not zero. The leaky counter only climbs while
   over-range beats come more often than 1 in 16, so the level of 240 catches
   such a rate whatever the window length and count;
-* fs/4 tone: 256 · (|I| + |Q|) > r · A, with r the ratio in ``MON_LEVEL``.
+* fs/4 tone: ``256 (|I| + |Q|) > r A``, with r the ratio in ``MON_LEVEL``.
 
-A lone tone at exactly fs/4 gives a ratio (|I| + |Q|) / A of 1, while a
+A lone tone at exactly fs/4 gives a ratio ``(|I| + |Q|) / A`` of 1, while a
 wideband multitone gives a small one. Offsets that are not yet known look
 like an fs/4 tone: a pattern of ±48 LSB on a -6 dBFS multitone reads about
 87/256, under the default threshold of 128/256, but below about -9 dBFS the

@@ -3,16 +3,20 @@
 Background calibration engine for a four-way time-interleaved 12-bit,
 1.28 GS/s converter, in SystemVerilog for IHP SG13G2. It takes 16 samples per
 converter clock, corrects offset and gain per sub-converter (and sampling skew
-in the GOS variant), and delivers framed 256-bit AXI4-Stream beats with APB4
-control. Coefficients, configuration and all control state are triplicated.
+in the GOS variant), learns the coefficients from live traffic with sign-sign
+LMS loops gated by a health monitor, and delivers framed 256-bit AXI4-Stream
+beats with APB4 control. Coefficients, configuration and all control state
+are triplicated, and the stored words are scrubbed.
 
 ```
              adc_clk (80 MHz)                                  |  sys_clk (96 MHz)
                                                                |
  adc_sample ──► ingress ──► gain/offset ──► skew (GOS) ──► FIFO write ══► 64 x 256 RAM ══► FIFO read ──► AXI4-Stream
  adc_frame_sync ───────────────────────────► frame aligner ──┘  |                          │
-                              ▲                                 |                          └──► status, alarm_irq
-                        TMR store ◄──── register bridge ◄═══════╪═══ APB4 slave, alarms ◄──── APB4
+       │                                     │                  |                          └──► status, alarm_irq
+       └──► health monitor ──gate──► LMS estimator              |
+                                             │ steps            |
+          scrubber ◄──► TMR store ◄──────────┴── register bridge ◄═══╪═══ APB4 slave, alarms ◄──── APB4
                                           status mailbox ═══════╪══► alarms, status
 ```
 
@@ -22,6 +26,18 @@ control. Coefficients, configuration and all control state are triplicated.
   saturation to 12.4, pipelined for 80 MHz.
 - GOS only: skew correction with a 27-tap antisymmetric differentiator whose
   taps have at most three signed powers of two, across beat boundaries.
+- LMS estimator: per-beat sign decisions for offset, gain and skew, 256-beat
+  votes, one step per window in steps of 2^-12 to 2^-20, common-mode centring
+  of sub-converter 0, clamps, runaway detection with snapshot restore, lock by
+  alternation or by a balance test, and a gear shift from the acquisition to
+  the tracking step.
+- Health monitor: offset-free level, over-range rate with a leaky counter,
+  fs/4 tone, stuck bits and missing codes, a loop gate with hold-off, and an
+  alarm for each condition.
+- Scrubber: every stored word's three copies are compared one word per
+  cycle, two-to-one disagreements are rewritten and counted, and three-way
+  disagreements are recovered from the snapshot or the reset value with an
+  alarm.
 - Frame alignment with a coarse anchor and lock after four agreeing pulses,
   blocks of 1 to 32 beats aligned to the frame, whole-block drops on overflow.
 - 64 x 256 clock-crossing FIFO with Gray pointers in TMR, release at a fill
@@ -32,15 +48,15 @@ control. Coefficients, configuration and all control state are triplicated.
 - Every control register in three copies, each with its own reset
   synchronizer.
 
-Not in this release: the LMS estimator, the health monitor and the scrubber.
-The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The known issues, including the missed spur target, are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | design, one module per file, file lists `elb_tiadc_gos.f` and `elb_tiadc_go.f`, bound checkers in `rtl/checkers/` |
-| `dv/` | testbench, reference model, tests and test lists, Python models |
+| `dv/` | testbench, reference, loop and monitor models, tests and test lists, Python models, mutant table |
 | `doc/` | specification (`interface.rst`), design notes, design review, verification plan, known issues |
 | `syn/` | timing constraints, synthesis and layout settings |
 | `sw/` | C register header |
@@ -50,9 +66,12 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make mutants` and `make test`. Outside CI, `make synth` synthesizes both
-variants, `make pnr` lays them out, `make equiv` proves the netlists equal to
-the RTL, `make gls` runs a test on the synthesized netlist, and
-`make coverage` measures line and branch coverage of the RTL.
+variants, `make converge` and `make spurs` run the convergence and spur
+targets at the top level in Verilator, `make loop-model` runs the NumPy loop
+model, `make mutant-proofs` proves the mutant rows that no test can kill
+equivalent, `make pnr` lays the variants out, `make equiv` proves the
+netlists equal to the RTL, `make gls` runs a test on the synthesized netlist,
+and `make coverage` measures line and branch coverage of the RTL.
 `tools/README.rst` names the tool behind each step.
 
 ## Measured results
@@ -61,31 +80,30 @@ the RTL, `make gls` runs a test on the synthesized netlist, and
 |---|---|---|---|
 | Input-to-FIFO latency (converter cycles), specification limit 14 | 12 | 7 | `make test` (`dp_latency`) |
 | Largest correction error against the floating-point model | 0.22 LSB | 0.05 LSB | `make test` (`dp_float`) |
-| Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | +0.58 ns | +3.02 ns | `make synth` |
-| Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +0.62 ns | +1.33 ns | `make synth` |
-| Cells after synthesis | 134,525 | 31,658 | `make synth` |
-| Area after synthesis, with the eight SRAM macros | 2.19 mm² | 0.92 mm² | `make synth` |
-| Triplicated registers kept as three copies | 134 (2,412 flops) | 126 (2,025 flops) | `make synth` |
-| Worst setup / hold slack after layout, `adc_clk`, slow corner | +3.12 / +0.26 ns | +6.05 / +0.28 ns | `make pnr` |
-| Worst setup / hold slack after layout, `sys_clk`, slow corner | +1.95 / +0.41 ns | +2.44 / +0.30 ns | `make pnr` |
-| Worst setup / hold slack after layout, `adc_clk`, fast corner | +8.64 / +0.15 ns | +8.61 / +0.15 ns | `make pnr` |
-| Worst setup / hold slack after layout, `sys_clk`, fast corner | +3.23 / +0.20 ns | +3.45 / +0.20 ns | `make pnr` |
-| Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| Die, cell utilization of the core less macros | 2400 x 2000 µm, 44% | 1550 x 1150 µm, 44% | `make pnr` |
-| Synthesized netlist proved equal to the RTL | yes | yes | `make equiv` |
-| Routed netlist proved equal to the RTL | yes | yes | `make equiv EQ_NETLIST=routed` |
-| Synthesized netlist passes `stream_random_ready`, control outputs known from reset on | yes | yes | `make gls` |
+| Lock of every loop, worst of 4 seeds, worst mismatch corners (limit 2^21 = 2,097,152 samples) | offset 743,888, gain 1,411,968, skew 802,544 | offset 730,832, gain 1,410,240 | `make converge` |
+| Lock of every loop in the loop model, worst of 8 seeds | offset 881,680, gain 1,473,408, skew 1,755,728 | offset 858,016, gain 1,500,160 | `make loop-model` |
+| Worst interleaving spur after 2^26 samples, loop model, 8 seeds (target -66 dBc, missed) | image -53.0 dBc, offset -65.3 dBc | not reported | `make loop-model` |
+| Robustness, 2^20 samples from a converged set: most steps of any coefficient (limit 4) | 1 | 1 | `make test` (`robust_*`) |
+| Robustness: slowest alarm after the condition starts (limit 4,096 cycles) | 106 | 98 | `make test` (`robust_*`) |
+| Worst time from an upset to a store word's copies agreeing (limit 256 cycles) | 34 cycles over 99 upsets in both variants | | `make test` (`scrub_single`) |
+| Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | -0.07 ns | +0.20 ns | `make synth` |
+| Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +1.38 ns | +1.33 ns | `make synth` |
+| Cells after synthesis | 177,697 | 66,081 | `make synth` |
+| Area after synthesis, with the eight SRAM macros | 2.78 mm² | 1.40 mm² | `make synth` |
+| Triplicated registers kept as three copies | 224 (5,811 flops) | 201 (4,737 flops) | `make synth` |
+
+The robustness cases are the input removed (with and without offsets of
+±48 LSB), over-range at 1 in 15, at random 1 in 12 and in bursts of 100 beats
+in every 1,500, a lone tone at fs/4 and clipping bursts, each in both
+variants. The GOS synthesis misses the converter clock by 0.07 ns before
+repair on the differentiator's first stage, and synthesis's own estimate of
+the layout meets it with 0.07 ns to spare. The layout, equivalence and
+gate-level figures of the release before this one are not repeated here,
+because those steps were not run again after the loop units were added.
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
-Verilator from a random initial state (`make test`). Over the runs of both
-variants, the tests cover 93.0% of the RTL's lines and 95.2% of its branches
-(`make coverage`). Lint and the elaboration check are clean for both variants
-(`make lint`, `make elab`). Of the 30 rows of the mutant table, 28 are killed
-by their tests and two are waived with a reason in the table (`make mutants`).
-
-The synthesis slacks use ideal clocks and wire estimates by fan-out. The
-layout figures are from the router's own timing after the whole block, with
-its eight SRAM macros, was placed and routed at full size (`make pnr`, not part
-of CI). The equivalence proofs do not check glitches or the clock crossings.
-The proof of the routed GOS netlist took 41 minutes. No sign-off DRC or
-LVS has been run yet.
+Verilator from a random initial state (`make test`). Lint and the
+elaboration check are clean for both variants (`make lint`, `make elab`).
+The mutant table holds 43 deliberate one-line faults: 38 are killed by their
+tests (`make mutants`), 3 are proved equivalent by eqy
+(`make mutant-proofs`), and 2 are waived with a reason in the table.
