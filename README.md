@@ -83,19 +83,29 @@ and `make coverage` measures line and branch coverage of the RTL.
 | Lock of every loop, worst of 4 seeds, worst mismatch corners (limit 2^21 = 2,097,152 samples) | offset 743,888, gain 1,411,968, skew 802,544 | offset 730,832, gain 1,410,240 | `make converge` |
 | Lock of every loop in the loop model, worst of 8 seeds | offset 881,680, gain 1,473,408, skew 1,755,728 | offset 858,016, gain 1,500,160 | `make loop-model` |
 | Worst interleaving spur after 2^26 samples, loop model, 8 seeds (target -66 dBc, missed) | image -53.0 dBc, offset -65.3 dBc | not reported | `make loop-model` |
-| Robustness, 2^20 samples from a converged set: most steps of any coefficient (limit 4) | 1 | 1 | `make test` (`robust_*`) |
-| Robustness: slowest alarm after the condition starts (limit 4,096 cycles) | 106 | 98 | `make test` (`robust_*`) |
-| Worst time from an upset to a store word's copies agreeing (limit 256 cycles) | 34 cycles over 99 upsets in both variants | | `make test` (`scrub_single`) |
+| Worst time from an upset to a store word's copies agreeing (limit 256 cycles) | 34 cycles, 198 upsets | 34 cycles, 75 upsets | `make test` (`scrub_single`) |
 | Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | -0.07 ns | +0.20 ns | `make synth` |
 | Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +1.38 ns | +1.33 ns | `make synth` |
 | Cells after synthesis | 177,697 | 66,081 | `make synth` |
 | Area after synthesis, with the eight SRAM macros | 2.78 mm² | 1.40 mm² | `make synth` |
 | Triplicated registers kept as three copies | 224 (5,811 flops) | 201 (4,737 flops) | `make synth` |
 
-The robustness cases are the input removed (with and without offsets of
-±48 LSB), over-range at 1 in 15, at random 1 in 12 and in bursts of 100 beats
-in every 1,500, a lone tone at fs/4 and clipping bursts, each in both
-variants. The GOS synthesis misses the converter clock by 0.07 ns before
+Robustness, each case for 2^20 samples with the loops running from a
+converged set (`make test`, tests `robust_*`): the most estimator steps of any
+one coefficient (limit 4) and the cycles from the start of the condition to
+`alarm_irq` (limit 4,096).
+
+| Case | GOS steps | GOS alarm | GO steps | GO alarm |
+|---|---|---|---|---|
+| input removed | 1 | 106 | 1 | 72 |
+| input removed, offsets of ±48 LSB | 1 | 89 | 0 | 70 |
+| over-range on 1 beat in 15 | 1 | 66 | 0 | 67 |
+| over-range at random, 1 beat in 12 | 0 | 46 | 1 | 98 |
+| over-range in bursts of 100 beats every 1,500 | 0 | 50 | 0 | 22 |
+| lone tone at fs/4 | 1 | 40 | 0 | 36 |
+| clipping bursts | 0 | 67 | 0 | 17 |
+
+The GOS synthesis misses the converter clock by 0.07 ns before
 repair on the differentiator's first stage, and synthesis's own estimate of
 the layout meets it with 0.07 ns to spare. The layout, equivalence and
 gate-level figures of the release before this one are not repeated here,
