@@ -9,15 +9,17 @@ beats with APB4 control. Coefficients, configuration and all control state
 are triplicated, and the stored words are scrubbed.
 
 ```
-             adc_clk (80 MHz)                                  |  sys_clk (96 MHz)
-                                                               |
- adc_sample ──► ingress ──► gain/offset ──► skew (GOS) ──► FIFO write ══► 64 x 256 RAM ══► FIFO read ──► AXI4-Stream
- adc_frame_sync ───────────────────────────► frame aligner ──┘  |                          │
-       │                                     │                  |                          └──► status, alarm_irq
-       └──► health monitor ──gate──► LMS estimator              |
-                                             │ steps            |
-          scrubber ◄──► TMR store ◄──────────┴── register bridge ◄═══╪═══ APB4 slave, alarms ◄──── APB4
-                                          status mailbox ═══════╪══► alarms, status
+                     adc_clk (80 MHz)                                  |  sys_clk (96 MHz)
+                                                                       |
+ adc_sample ──► ingress ──► gain/offset ──► skew (GOS) ──┬──► FIFO write ══► 64 x 256 RAM ══► FIFO read ──► AXI4-Stream
+                   │                                     │         ▲   |                          │
+                   ▼                                     ▼         │   |                          └──► status, alarm_irq
+            health monitor ──── gate ────────────► LMS estimator   │   |
+                                                         │ steps   │   |
+ adc_frame_sync ────────────────────────────────────────────► frame aligner
+                                                         ▼             |
+           scrubber ◄──► TMR store ◄──────────── register bridge ◄═════╪═══ APB4 slave, alarms ◄──── APB4
+                                                 status mailbox ═══════╪══► alarms, status
 ```
 
 ## Features
