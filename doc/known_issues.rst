@@ -58,6 +58,10 @@ Checks not run
      - ``make spurs`` runs 2^26 samples in Verilator, about 80 minutes per
        seed, so it runs two GOS seeds. The GO figure is not reported, because
        GO does not correct the skew that the test converter applies.
+   * - CI time
+     - ``make ci`` took 31 minutes on an 8-core machine that was running
+       other jobs, against an aim of ten. The two Verilator builds of the
+       testbench take most of it.
    * - APB access in the first cycle after a converter reset that succeeds
      - every such access in the tests returned PSLVERR, which the
        specification allows. The branch where it completes normally is not
