@@ -13,10 +13,12 @@ Overview
    adc_clk                                                           sys_clk
    ----------------------------------------------------------------+---------------------------
    elb_ingress -> elb_og_corr -> elb_skew_corr (GOS) -> elb_fifo_wr = elb_ram_2p = elb_fifo_rd -> AXI4-Stream
-                                 elb_out_sat (GO)       ^          |
-                                          elb_frame_align          |
-   elb_tmr_store <- elb_reg_bridge  <====================== bridge = elb_apb_regs <- APB4
-                    (mailbox end)   =====================  mailbox =  (alarms, status)
+        |                        elb_out_sat (GO)   |   ^          |
+        v                                           v   elb_frame_align
+   elb_health_mon --- gate ------------------> elb_lms                 |
+                                                    | steps            |
+   elb_scrubber <-> elb_tmr_store <-----------------+- elb_reg_bridge <== bridge = elb_apb_regs <- APB4
+                                                       (mailbox end)  ==  mailbox = (alarms, status)
 
 Everything left of the boundary runs on ``adc_clk`` and everything right of it
 on ``sys_clk``. The FIFO pointers, the register bridge and the status mailbox
