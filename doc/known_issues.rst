@@ -54,10 +54,12 @@ Checks not run
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.
-   * - the spur run at the top level on more than two seeds
-     - ``make spurs`` runs 2^26 samples in Verilator, about 80 minutes per
-       seed, so it runs two GOS seeds. The GO figure is not reported, because
-       GO does not correct the skew that the test converter applies.
+   * - the spur run at the top level
+     - ``make spurs`` runs 2^26 samples in Verilator, more than an hour per
+       seed, on two GOS seeds. It did not complete on this release, so the
+       spur figure in the README is the loop model's. The GO figure is not
+       reported, because GO does not correct the skew that the test converter
+       applies.
    * - CI time
      - ``make ci`` took 31 minutes on an 8-core machine that was running
        other jobs, against an aim of ten. The two Verilator builds of the
