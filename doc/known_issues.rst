@@ -17,7 +17,9 @@ Targets missed
    * - interleaving spurs at or below -66 dBc (GOS) after convergence
      - missed. The loop model gives a worst image spur of -53.0 dBc (median
        -57.6 dBc) and a worst offset spur of -65.3 dBc over 8 seeds after
-       2^26 samples at the default settings (``make loop-model``). The gain
+       2^26 samples at the default settings (``make loop-model``), and the
+       top level gives -53.1 dBc and -57.1 dBc on its two seeds, with a worst
+       offset spur of -63.8 dBc (``make spurs``). The gain
        and skew votes are weak near convergence (a bias of about 7.6 per 1%
        of gain error against a noise of about 30 per window), so the balance
        block cannot tell 1% of error from equilibrium: coefficients lock and
@@ -54,12 +56,10 @@ Checks not run
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.
-   * - the spur run at the top level
-     - ``make spurs`` runs 2^26 samples in Verilator, more than an hour per
-       seed, on two GOS seeds. It did not complete on this release, so the
-       spur figure in the README is the loop model's. The GO figure is not
-       reported, because GO does not correct the skew that the test converter
-       applies.
+   * - the spur run at the top level on more than two seeds
+     - ``make spurs`` runs 2^26 samples in Verilator, about 78 minutes per
+       seed, so it runs two GOS seeds. The GO figure is not reported, because
+       GO does not correct the skew that the test converter applies.
    * - CI time
      - ``make ci`` took 31 minutes on an 8-core machine that was running
        other jobs, against an aim of ten. The two Verilator builds of the

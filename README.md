@@ -85,6 +85,7 @@ and `make coverage` measures line and branch coverage of the RTL.
 | Lock of every loop, worst of 4 seeds, worst mismatch corners (limit 2^21 = 2,097,152 samples) | offset 743,888, gain 1,411,968, skew 802,544 | offset 730,832, gain 1,410,240 | `make converge` |
 | Lock of every loop in the loop model, worst of 8 seeds | offset 881,680, gain 1,473,408, skew 1,755,728 | offset 858,016, gain 1,500,160 | `make loop-model` |
 | Worst interleaving spur after 2^26 samples, loop model, 8 seeds (target -66 dBc, missed) | image -53.0 dBc, offset -65.3 dBc | not reported | `make loop-model` |
+| Worst interleaving spur after 2^26 samples at the top level, 2 seeds (target -66 dBc, missed) | image -53.1 dBc, offset -63.8 dBc | not reported | `make spurs` |
 | Worst time from an upset to a store word's copies agreeing (limit 256 cycles) | 34 cycles, 198 upsets | 34 cycles, 75 upsets | `make test` (`scrub_single`) |
 | Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | -0.07 ns | +0.20 ns | `make synth` |
 | Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +1.38 ns | +1.33 ns | `make synth` |
