@@ -169,40 +169,69 @@ Estimator
 
 The estimator (``elb_lms``) sits beside the FIFO write side and looks at the
 same corrected beat, so it sees every beat whether or not the FIFO takes it.
-It has two parts with a narrow interface between them.
+It has two parts with a narrow interface between them: the vote unit hands
+the step engine the sign of each closed window sum, and nothing else.
 
-The vote unit (``elb_lms_vote``) turns each beat into ten small decisions
-(four offsets, three gains and three skews). Everything that stays inside one
-beat is formed and summed before the hold register, so the held beat is only
-the 74 bits that the next beat still needs: the skew decision of
-sub-converter 3 in the last group compares against lane 0 of the next beat.
-Magnitudes are compared through the sign of (a - b)(a + b), so no absolute
-value is formed. Gating is done per loop type when the decisions enter the
-window sums, with the monitor gate, the loop enables and holds and the beat's
-over-range flags sampled when the beat left the datapath. When a type's 256th
-counted beat goes in, the unit latches the signs of that type's sums and tells
-the step engine.
+The vote unit (``elb_lms_vote``) turns each beat into ten decisions (four
+offsets, three gains and three skews). Offset and gain decisions are small
+sign counts. The skew decision is a sum of magnitudes, |y_k - y_(k-1)| -
+|y_(k+1) - y_k| over the four groups, which carries 1.2 to 1.5 times the
+signal-to-noise ratio of a sign vote and still needs no multiplier. Its
+window sum is 28 bits, triplicated like every other sum. The last group's
+skew term of sub-converter 3 reads lane 0 of the next beat, so the unit holds
+one beat back, and the magnitude sums take two more register stages than the
+sign counts. We delay the offset and gain decisions by the same two stages,
+so all three loop types enter their sums on the same edge and the settling
+rule stays one rule. The skew loop also skips the beats next to an
+over-range beat, and drops the boundary term when the next beat is gated,
+because a clipped neighbour always shortens one gap and would push s_3 one
+way.
 
 The step engine (``elb_lms_step``) registers the close and then walks the
-coefficients of the types that closed, one slot at a time, through the store's
-single write port. A slot reads the voted word, adds or subtracts the step,
-clamps, and requests the write in the same cycle, so nothing else can land
-between the read and the write. To fit that in 12.5 ns, the slot mux is an
-AND-OR driven by a one-hot select decoded a cycle ahead, the step size and the
-common-mode directions of g_0 and s_0 are registered a cycle ahead, and the
-clamp test compares the read value against bounds with the step already folded
-in (v >= high - step), in parallel with the adder. If the bridge wins the port
-on the same word the step is dropped, and on another word the slot tries again.
-A slot whose loop type was disabled or held after the close does nothing.
-Each coefficient has a small state machine (``elb_lms_coef``: alternation run,
-clamp run, balance block and gear) that is updated by its own slots only.
-Lock, the gear shift and runaway all come out of that state.
+slots of the types that closed through the store's single write port: the
+decision slots of offsets 0..3, gains 1..3 and skews 1..3, and after each of
+the gain and skew groups four centring slots. A slot reads the voted word,
+adds or subtracts the step, clamps, and requests the write in the same
+cycle, so nothing else can land between the read and the write. To fit that
+in 12.5 ns, the slot mux is an AND-OR driven by a one-hot select decoded a
+cycle ahead, the step sizes and the centring directions are registered a
+cycle ahead, and the clamp test compares the read value against bounds with
+the step already folded in (v >= high - step), in parallel with the adder.
+If the bridge wins the port on the same word the step is dropped, and on
+another word the slot tries again. A slot whose loop type was disabled or
+held after the close does nothing.
 
-While a sequence runs, and for DP + 3 beats (GOS) or DP + 2 beats (GO) after
-its last slot, the vote unit counts nothing. Those beats were corrected, or at least entered the
-correction, with a set that the sequence was still changing, and a window
-that mixed them would vote partly on stale coefficients. With GOS this costs
-about 25 beats after every 256, which the loop model takes into account.
+Centring replaces the old common-mode steps of g_0 and s_0. Stepping g_0
+alone made it follow the noise of the other three gains, which raised the
+variance of the sub-converter 0 mode, and a coefficient dropped to
+acquisition dragged g_0 and so the other two. Now the summed deviation of the
+set is compared with a dead band once per window, and outside it all four
+coefficients move by one common step of the coarsest exponent in use. A
+common gain step changes the gain ratios by at most 6% of a step, and a
+common skew step is a pure delay.
+
+Each decision-driven coefficient has its own state machine (``elb_lms_coef``)
+that is updated by its own decision slots only. Lock comes from 16
+alternating steps or a passing lock block, as before. After lock the gear
+follows a dwell schedule: gear g is held for D · 2^g steps, so the step size
+falls roughly as 1/n over n windows, which is the best a sign vote can do,
+and stops at the tracking exponent. The first release geared down on every
+passing balance block instead. The balance test cannot tell 1% of error from
+equilibrium, so those gears reached the floor early and left 0.1% to 0.2% of
+gain and skew error, about -53 dBc of image spurs. A long change block (C
+steps, about 1,024) watches for a real change of the mismatch: at
+equilibrium its net movement spreads by about the square root of C, so a
+bound of about 5.5 standard deviations rarely drops by chance, while a real
+change drives the steps one way and drops a gear per block until the step
+is large enough to follow. Runaway, snapshots and the reset events act as
+before.
+
+While a sequence runs, and for DP + 5 beats (GOS) or DP + 4 beats (GO) after
+its last slot, the vote unit counts nothing. Those beats were corrected, or
+at least entered the correction, with a set that the sequence was still
+changing, and a window that mixed them would vote partly on stale
+coefficients. With GOS this costs about 35 beats after every 256, which the
+loop model takes into account.
 
 Health monitor
 --------------

@@ -380,8 +380,8 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x014
      - ``ALARM_MASK``
      - RW
-     - 0x000007FF
-     - bit set enables that alarm onto ``alarm_irq``, bits 31:11 read 0
+     - 0x00000FFF
+     - bit set enables that alarm onto ``alarm_irq``, bits 31:12 read 0
    * - 0x018
      - ``STATUS``
      - RO
@@ -456,15 +456,15 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x16C
      - ``LOOP_TRACK``
      - RW
-     - 0x00100F14
+     - 0x00141414
      - tracking step exponent, same layout, each 12 to 20
    * - 0x170
      - ``LOCK_CFG``
      - RW
-     - 0x10180420
-     - bits 7:0 balance block N_lock (2 to 255), bits 15:8 balance bound B,
-       bits 23:16 drop bound (B to N_lock - 1), bits 31:24 alternation count
-       (2 to 255)
+     - 0x10000420
+     - bits 7:0 lock block N_lock (2 to 255), bits 15:8 balance bound B
+       (0 to N_lock), bits 31:24 alternation count (2 to 255), bits 23:16
+       read 0 and are ignored
    * - 0x174
      - ``RUNAWAY_CFG``
      - RW
@@ -490,6 +490,26 @@ at one ``adc_clk`` edge in the same interval.
      - bits 7:0 over-range beats per short window that raise the gate
        (1 to 255), bits 31:16 limit of the leaky over-range counter (1 to
        65535)
+   * - 0x184
+     - ``DWELL_CFG``
+     - RW
+     - 0x0C832080
+     - dwell D of the offset (bits 9:0), gain (bits 19:10) and skew (bits
+       29:20) loops, each 1 to 1023, in steps. Gear g is held for D · 2^g
+       steps
+   * - 0x188
+     - ``CHANGE_CFG``
+     - RW
+     - 0x00B00400
+     - bits 11:0 change block length C (16 to 4095 steps), bits 27:16 change
+       bound E (1 to C - 1 steps)
+   * - 0x18C
+     - ``CENTRE_CFG``
+     - RW
+     - 0x04000400
+     - centring dead band of the gain set (bits 15:0) and of the skew set
+       (bits 31:16), in raw units of the coefficient. In GO bits 31:16 read 0
+       and are ignored
    * - 0x200
      - ``OVR_CAPTURE``
      - W1C
@@ -551,10 +571,18 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x240 + 4c
      - ``LOOP_STATE[c]``, c = 0..11
      - RO
-     - 0x00000C00 (c < 8), 0x00000D00 (skews)
+     - 0x00000C00 (offsets, gains 1 to 3), 0x00000D00 (skews 1 to 3), 0
+       (c = 4 and 8)
      - loop state of coefficient c (offsets 0 to 3, gains 4 to 7, skews 8 to
        11; in GO c = 8..11 are not mapped): bit 0 locked, bits 12:8 step
-       exponent in use, bits 23:16 alternation run, bits 31:24 clamp run
+       exponent in use, bits 23:16 alternation run, bits 31:24 clamp run.
+       g_0 and s_0 (c = 4 and 8) have no loop state and read 0
+   * - 0x280 + 4c
+     - ``LOOP_GEAR[c]``, c = 0..11
+     - RO
+     - 0
+     - gear of coefficient c (bits 3:0), drop count (bits 7:4), dwell count
+       (bits 29:12). Mapped like ``LOOP_STATE``, and c = 4 and 8 read 0
 
 A write to a converter register with partial byte strobes is merged with the
 current value (in the 32-bit form a read returns) at the converter-side write
@@ -563,12 +591,14 @@ are checked against the clamps in `Number formats`_: gain as an unsigned
 32-bit number, offset and skew as signed 32-bit numbers. ``FRAME_CFG`` needs
 1 ≤ L ≤ 32 and M ≥ 1. The loop and monitor words need every field inside
 the range given in its row. Bits that a row does not name as a field are
-ignored: they are stored as 0 and read 0, whatever was written. ``LOCK_CFG`` also needs B ≤ drop bound < N_lock, and a B of 0 is legal.
-Note that with an odd N_lock and B = 0 no block can pass. A ``MON_OVR`` count
+ignored: they are stored as 0 and read 0, whatever was written. ``LOCK_CFG``
+also needs B ≤ N_lock, and ``CHANGE_CFG`` needs E < C. Note that with an odd
+N_lock and B = 0 no lock block can pass. A ``MON_OVR`` count
 above the short window's length never trips by itself, and the leaky level
 still does. The reset value of ``LOOP_STATE[c]`` shows the acquisition exponent of its
 loop type, 12 for offsets and gains and 13 for skews. The defaults of
-``LOOP_ACQ``, ``LOOP_TRACK`` and ``LOCK_CFG`` were chosen with the NumPy loop
+``LOOP_ACQ``, ``LOOP_TRACK``, ``LOCK_CFG``, ``DWELL_CFG``, ``CHANGE_CFG`` and
+``CENTRE_CFG`` were chosen with the NumPy loop
 model (``dv/model/loop_model.py``).
 
 The access returns ``pslverr`` with no change anywhere in these cases:
@@ -636,6 +666,10 @@ Alarms
    * - 10
      - TMR
      - the scrubber found a word whose three copies all differ
+   * - 11
+     - drop
+     - a coefficient's change block ended with its net movement beyond the
+       change bound
 
 Converter-side events (every alarm but underflow) reach the system domain
 through a status copy that is repeated continuously. Several events of one
@@ -801,10 +835,15 @@ Estimator
 The estimator learns the coefficients from the corrected output. Each loop
 forms one decision per beat, sums the decisions over a window of 256 counted
 beats, and at the end of the window moves each of its coefficients by one
-step in the direction of the sum's sign. Sub-converter 0 is the reference for
-gain and skew, so g_0 and s_0 are not driven by decisions but are moved
-against the common mode of their set. All four offsets adapt. GO has the
-offset and gain loops only.
+step in the direction of the sum. Sub-converter 0 is the reference for gain
+and skew, so g_0 and s_0 are not driven by decisions. Instead, each gain and
+skew window ends with a common centring move that shifts all four
+coefficients of the type by the same step when their summed deviation leaves
+a dead band. All four offsets adapt. GO has the offset and gain loops only.
+
+After lock, each coefficient gears down its step on a dwell schedule towards
+the tracking exponent, and a long change-detection block climbs back up the
+gears when the mismatch really changes.
 
 Decisions
 ~~~~~~~~~
@@ -812,7 +851,8 @@ Decisions
 The estimator sees every corrected output beat y (12.4, after saturation)
 whether or not the FIFO admits it. Within a beat, group j (j = 0..3) is lanes
 4j to 4j+3, and y_k of a group is its sample of sub-converter k. sign(0) is
-0, and ``|y|`` is exact (``|-32768| = 32768``).
+0, and ``|y|`` is exact (``|-32768| = 32768``). All arithmetic is on the
+16-bit integers of y.
 
 .. list-table::
    :header-rows: 1
@@ -827,21 +867,30 @@ whether or not the FIFO admits it. Within a beat, group j (j = 0..3) is lanes
      - ``Σ_j sign(|y_0| - |y_k|)``
      - raises g_k
    * - skew, k = 1..3 (GOS)
-     - ``Σ_j sign(|y_k - y_(k-1)| - |y_(k+1) - y_k|)``, where y_(k+1) of
+     - ``Σ_j (|y_k - y_(k-1)| - |y_(k+1) - y_k|)``, where y_(k+1) of
        sub-converter 3 is y_0 of the next group, and for group 3 that is
        lane 0 of the next beat
      - lowers s_k, because a larger left gap means that sub-converter k
        samples late and y = v + s·d
 
-A beat's decision for one sub-converter lies in -4..4 and a window sum in
--1024..1024.
+A beat's offset and gain decision for one sub-converter lies in -4..4 and
+their window sums in -1024..1024. The skew decision is a sum of magnitudes,
+not of signs: each term lies in -65535..65535, a beat's decision in
+-262140..262140, and the window sum is a signed 28-bit number.
+
+The skew term of sub-converter 3 in group 3 of a beat (the boundary term,
+which reads lane 0 of the next beat) is dropped, so that both of its
+magnitudes count as 0, when the next beat is gated: when any over-range bit
+of the next beat is set, or the monitor gate is up in the cycle in which the
+next beat is at the datapath output. A clipped neighbour always shortens the
+gap, so keeping such a term would push s_3 one way.
 
 Counted beats and windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each loop type has its own window count and sums. With DP = 10 (GOS) or 5
 (GO), the beat sampled on edge c is at the datapath output in the cycle after
-edge c + DP - 1, and its decisions enter the sums on edge E(c) = c + DP + 2.
+edge c + DP - 1, and its decisions enter the sums on edge E(c) = c + DP + 4.
 In the cycle in which the beat is at the datapath output, the estimator
 samples the monitor gate (see `Health monitor`_) and the voted ``LOOP_CTRL``.
 For one loop type the beat then is:
@@ -851,53 +900,63 @@ For one loop type the beat then is:
 * skipped, when the beat is settling (below), or the hold bit is 1, or any
   over-range bit of the beat is set, or the monitor gate is up: nothing
   changes;
+* for the skew loop only, also skipped when any over-range bit of the
+  previous or the next beat is set, because the differentiator of this beat
+  reads both of them;
 * counted otherwise: its decisions are added to the sums and the count rises
   by one.
 
 The window closes on the edge that counts its 256th beat, and the count and
-sums restart at zero with the next counted beat. Since every loop type sees
-the same gate and over-range flags, loop types that are enabled and not held
-together close together.
+sums restart at zero with the next counted beat. Offset and gain count the
+same beats, so when both are enabled and not held they close together. The
+skew window can close later, after over-range beats.
 
 Step sequence
 ~~~~~~~~~~~~~
 
 When one or more windows close on edge C, the estimator runs a step sequence
-of one slot per coefficient of the loop types that closed, in the order
-offsets 0..3, gains 0..3, skews 0..3. A slot takes one cycle, two when it
-also writes a snapshot, and more when it waits for the write port. The
-close is registered first, so the first slot runs in the cycle after edge
-C + 1 and its write lands on edge C + 2 at the earliest.
-Let W be the edge on which the last slot of the sequence ends, whether or not
-that slot wrote. Every beat whose decisions would enter on an edge in
-(C, W + S] is settling, with S = DP + 3 = 13 in GOS and S = DP + 2 = 7 in GO.
-The next window therefore counts only beats that were corrected with every
-coefficient of the sequence in place. GOS needs the extra beat because the
-differentiator of the beat sampled on edge W + 1 still reaches back into the
-beat sampled on edge W.
+of slots, one per entry of this list for the loop types that closed, in this
+order:
+
+1. decision slots of the offsets 0..3
+2. decision slots of the gains 1..3
+3. centring slots of the gains 0..3
+4. decision slots of the skews 1..3
+5. centring slots of the skews 0..3
+
+A slot takes one cycle, two when it also writes a snapshot, and more when it
+waits for the write port. A slot that writes nothing still takes its cycle.
+The close is registered first, so the first slot runs in the cycle after edge
+C + 1 and its write lands on edge C + 2 at the earliest. Let W be the edge on
+which the last slot of the sequence ends, whether or not that slot wrote.
+Every beat whose decisions would enter on an edge in (C, W + S] is settling,
+with S = DP + 5 = 15 in GOS and S = DP + 4 = 9 in GO. These are the beats
+sampled up to edge W + 1 (GOS) or W (GO), so the next window counts only
+beats that were corrected with every coefficient of the sequence in place.
+GOS needs the extra beat because the differentiator of the beat sampled on
+edge W + 1 still reaches back into the beat sampled on edge W.
 
 A slot of coefficient c does, in one cycle, a read of the voted coefficient,
 a step, a clamp and a write of all three copies through the store's write
 port:
 
-* direction: for a decision-driven coefficient, the sign of its window sum
-  mapped as in the table above. For g_0 it is the opposite sign of
-  Σ_k (g_k - 1048576) over k = 0..3, and for s_0 the opposite sign of
-  Σ_k s_k, both from the voted words as they stood in the cycle before the
-  slot's cycle (the sum is registered for timing). A zero gives no
-  step: the slot writes nothing and changes no state, and still takes its
-  cycle.
-* step: 2^(20-n) in the coefficient's raw unit, where n is the exponent in
-  use (below) as it stood in the cycle before the slot's cycle, because the
-  step size is prepared a cycle ahead. This is 2^-n of relative gain, 2^-n
-  of full scale (2^11 LSB) of offset, and 2^-n Ts of skew.
+* direction: for a decision slot, the sign of the coefficient's window sum
+  mapped as in the table above. For a centring slot, the direction of its
+  type (below). A zero gives no step: the slot writes nothing and changes no
+  state.
+* step: 2^(20-n) in the coefficient's raw unit. For a decision slot n is the
+  coefficient's exponent in use (below) as it stood in the cycle before the
+  slot's cycle, because the step size is prepared a cycle ahead. For a
+  centring slot n is the common exponent of its type (below). 2^(20-n) is
+  2^-n of relative gain, 2^-n of full scale (2^11 LSB) of offset, and 2^-n Ts
+  of skew.
 * clamp: the stepped value is limited to the coefficient's range in
-  `Number formats`_. A step whose result equals either bound of the range is
-  a clamped step.
-* runaway: when this step makes the clamp run (consecutive clamped steps)
-  reach ``RUNAWAY_CFG``, the slot writes the voted snapshot of c, limited to
-  the coefficient's range, instead of the stepped value, raises the runaway
-  alarm and returns the state of c to its reset state.
+  `Number formats`_. A decision step whose result equals either bound of the
+  range is a clamped step.
+* runaway: when a decision step makes the clamp run (consecutive clamped
+  steps) reach ``RUNAWAY_CFG``, the slot writes the voted snapshot of c,
+  limited to the coefficient's range, instead of the stepped value, raises
+  the runaway alarm and returns the state of c to its reset state.
 * idle: a slot whose loop type is disabled or held in the slot's cycle (the
   voted ``LOOP_CTRL`` of that cycle) writes nothing, changes no state and
   ends. The same holds for a snapshot cycle.
@@ -906,51 +965,102 @@ port:
   state change. If it writes another word, the slot waits and tries again on
   the next cycle, with a fresh read.
 
-A snapshot that is due (below) is written in the next cycle of the same slot.
-It copies the coefficient's voted value in that cycle into the coefficient's
-snapshot word, and it follows the same arbitration rule.
+A snapshot that is due (below) is written in the next cycle of the same
+decision slot. It copies the coefficient's voted value in that cycle into
+the coefficient's snapshot word, and it follows the same arbitration rule.
+
+Common centring
+~~~~~~~~~~~~~~~
+
+The deviation of the gain set is Σ_k (g_k - 1048576) and that of the skew set
+Σ_k s_k, over k = 0..3, from the voted words as they stand in the cycle after
+edge C. Both are registered on edge C + 1 with the close, so they are the
+values before any slot of the sequence. If the deviation of a type is above
+its dead band (``CENTRE_CFG``), every centring slot of that type steps down;
+if it is below minus the dead band, every centring slot steps up; otherwise
+its centring slots write nothing.
+
+The common exponent of a type is the smallest exponent in use among its
+decision-driven coefficients (gains 1..3 or skews 1..3), which is the
+coarsest step, also registered on edge C + 1. Moving all four coefficients
+by the same amount leaves the ratios of the gains almost unchanged (by at
+most 6% of one step) and shifts all skews by a pure delay, so centring adds
+almost nothing to the interleaving error.
+
+A centring step never changes a loop state. It does not count as a step for
+the alternation run, the clamp run, the blocks or the dwell, it never makes
+a snapshot due and it is never a runaway. It is limited to the clamp like
+any other step.
 
 Loop state
 ~~~~~~~~~~
 
-Each coefficient has a state machine, ACQUIRE or LOCKED, with an alternation
-run, a clamp run, a balance block (a step count and a net movement) and a
-gear. Its reset state is ACQUIRE with every counter and the gear at zero.
+Each decision-driven coefficient (offsets 0..3, gains 1..3 and skews 1..3)
+has a state machine, ACQUIRE or LOCKED, with an alternation run, a clamp run,
+a lock block (a step count and a net movement), a gear, a dwell count, a
+change block (a step count and a net movement) and a drop count. Its reset
+state is ACQUIRE with every counter, the gear and the drop count at zero.
+g_0 and s_0 have no loop state.
+
 The exponent in use is n = max(a, min(a + gear, t)), where a and t are the
-loop type's fields of ``LOOP_ACQ`` and ``LOOP_TRACK``. Each step (up or down,
-after arbitration, not a runaway) updates the state in this order:
+loop type's fields of ``LOOP_ACQ`` and ``LOOP_TRACK``. D is the loop type's
+field of ``DWELL_CFG``, and C and E are the change block length and bound of
+``CHANGE_CFG``. Each decision step (after arbitration, not a runaway)
+updates the state as follows, every test looking at the state before the
+step:
 
 1. The alternation run becomes 1 when it was 0 or when the direction equals
    the previous step's, and otherwise rises by one. The clamp run rises by one
    on a clamped step and goes to 0 otherwise. Both saturate at 255.
-2. The block's step count rises by one and its net movement by +1 or -1.
-   When the step count reaches or passes N_lock (which can happen when
-   N_lock is lowered mid-block), the block ends: it passes when
-   ``|net| ≤ B`` and is excessive when ``|net| > drop bound``, and then both restart
-   at zero.
+2. The lock block's step count rises by one and its net movement by +1 or
+   -1. When the step count reaches or passes N_lock, the block ends: it
+   passes when ``|net| ≤ B``, and both restart at zero.
 3. In ACQUIRE, the coefficient locks when the alternation run reaches or
-   passes the alternation count or when a block ends and passes. On lock the gear and
-   the block restart at zero, and a snapshot is due.
-4. In LOCKED, a block that passes raises the gear by one while a + gear < t,
-   and a snapshot is due. An excessive block returns the state to ACQUIRE
-   with the gear and the alternation run at zero.
+   passes the alternation count or when a lock block ends and passes. On
+   lock, the gear, the dwell and both blocks restart at zero, and a
+   snapshot is due. The dwell and the change block stay at zero in ACQUIRE.
+4. In LOCKED, the change block's step count rises by one and its net
+   movement by +1 or -1. When the step count reaches or passes C, the change
+   block ends and both restart at zero. It is a drop when ``|net| > E``.
+5. In LOCKED, while a + gear < t, the dwell rises by one, and when it
+   reaches or passes D · 2^gear the gear rises by one and the dwell restarts
+   at zero. While a + gear ≥ t the dwell stays at zero.
+6. A drop wins over step 5. It raises the drop count by one (saturating at
+   15) and the drop alarm. With a gear above zero, the gear falls by one and
+   the dwell restarts at zero, and the coefficient stays LOCKED. At gear
+   zero, the state returns to ACQUIRE with the alternation run and the lock
+   block at zero.
+7. In LOCKED, a lock block that ends on a step that is not a drop makes a
+   snapshot due, whether or not it passes. The lock block has no other
+   effect in LOCKED.
 
-Steps 3 and 4 look at the state before the step, so a block that locks a
-coefficient does not also raise its gear. Configuration written mid-block
-applies from the next step. A snapshot is never taken of a clamped step's
-result, so a snapshot is never due on a step that ends at a bound, though
-the coefficient still locks on such a step. The clamp run is compared with
-``RUNAWAY_CFG`` as "reaches or passes" too. When a
-clear of the loop type (a beat entering while it is disabled) and a step of
-one of its coefficients fall on the same edge, the state returns to reset and
-the coefficient write still lands. Snapshot words change only by
-these snapshots, APB writes and three-way recovery.
+A snapshot is never taken of a clamped step's result, so a snapshot is never
+due on a step that ends at a bound, though the coefficient still locks on
+such a step. The clamp run is compared with ``RUNAWAY_CFG`` as "reaches or
+passes" too. Configuration written mid-block or mid-dwell applies from the
+next step, so a dwell that already stands at or past a newly lowered
+D · 2^gear raises the gear on the next step.
 
-A loop type is locked when it is enabled and all four of its coefficients
-are LOCKED. ``LOOP_STATE[c]`` shows the state of each coefficient and
-``LOOP_SUMMARY`` and the status word the lock of each type. Disabling a loop
-type returns its coefficients' states to reset but keeps the coefficients.
-Holding it keeps its window, sums and states as they are.
+These events return a coefficient's state to its reset state: a runaway, an
+APB write of the coefficient (which lands whatever the loop does), a clear of
+its loop type, and a converter reset. When a clear of the loop type and a
+step of one of its coefficients fall on the same edge, the state returns to
+reset and the coefficient write still lands. Holding a loop type keeps its
+window, sums and states as they are, so a hold freezes the dwell. Snapshot
+words change only by these snapshots, APB writes and three-way recovery.
+
+A loop type is locked when it is enabled and all its decision-driven
+coefficients are LOCKED. ``LOOP_STATE[c]`` and ``LOOP_GEAR[c]`` show the state
+of each coefficient, and ``LOOP_SUMMARY`` and the status word the lock of
+each type. Disabling a loop type returns its coefficients' states to reset
+but keeps the coefficients.
+
+Lock says that a coefficient's steps no longer go one way, which happens
+within about one step of the equilibrium of its acquisition gear. The error
+that remains is removed by the gears after lock (see the loop model's table
+in the design notes). A real change of the mismatch makes the steps go one
+way again, so the change block drops a gear after C steps and keeps dropping
+until the step is large enough to follow.
 
 Health monitor
 --------------
