@@ -198,8 +198,8 @@ cycle ahead, the step sizes and the centring directions are registered a
 cycle ahead, and the clamp test compares the read value against bounds with
 the step already folded in (v >= high - step), in parallel with the adder.
 If the bridge wins the port on the same word the step is dropped, and on
-another word the slot tries again. A slot whose loop type was disabled or
-held after the close does nothing.
+another word the slot tries again. A slot whose loop type is disabled or
+held in the slot's own cycle does nothing.
 
 Centring replaces the old common-mode steps of g_0 and s_0. Stepping g_0
 alone made it follow the noise of the other three gains, which raised the
@@ -274,5 +274,5 @@ does nothing, requests a rewrite of the vote at the lowest priority, or
 requests a recovery at the highest. A rewrite is only counted when it is
 granted, and it is cancelled when any granted write hit the same word after
 its copies were read, so a scrub can never put back a stale value. A recovery
-is cancelled in the same case. With 33 words a pass takes 33 cycles, well
+is cancelled in the same case. With 36 words a pass takes 36 cycles, well
 inside the 256-cycle target.

@@ -508,8 +508,8 @@ at one ``adc_clk`` edge in the same interval.
      - RW
      - 0x04000400
      - centring dead band of the gain set (bits 15:0) and of the skew set
-       (bits 31:16), in raw units of the coefficient. In GO bits 31:16 read 0
-       and are ignored
+       (bits 31:16), in raw units of the coefficient. A dead band under
+       2 · 2^(20-a) lets the set swing by one common step every window
    * - 0x200
      - ``OVR_CAPTURE``
      - W1C
@@ -593,7 +593,9 @@ are checked against the clamps in `Number formats`_: gain as an unsigned
 the range given in its row. Bits that a row does not name as a field are
 ignored: they are stored as 0 and read 0, whatever was written. ``LOCK_CFG``
 also needs B ≤ N_lock, and ``CHANGE_CFG`` needs E < C. Note that with an odd
-N_lock and B = 0 no lock block can pass. A ``MON_OVR`` count
+N_lock and B = 0 no lock block can pass. In GO the skew fields of
+``LOOP_ACQ``, ``LOOP_TRACK``, ``DWELL_CFG`` and ``CENTRE_CFG`` are stored and
+checked as in GOS and have no effect. A ``MON_OVR`` count
 above the short window's length never trips by itself, and the leaky level
 still does. The reset value of ``LOOP_STATE[c]`` shows the acquisition exponent of its
 loop type, 12 for offsets and gains and 13 for skews. The defaults of
@@ -896,7 +898,8 @@ samples the monitor gate (see `Health monitor`_) and the voted ``LOOP_CTRL``.
 For one loop type the beat then is:
 
 * cleared, when the type's enable bit is 0: the window count and sums go to
-  zero and the type's coefficient states go to their reset state (below);
+  zero and the type's coefficient states go to their reset state (below). A
+  clear wins over a hold;
 * skipped, when the beat is settling (below), or the hold bit is 1, or any
   over-range bit of the beat is set, or the monitor gate is up: nothing
   changes;
@@ -941,7 +944,7 @@ a step, a clamp and a write of all three copies through the store's write
 port:
 
 * direction: for a decision slot, the sign of the coefficient's window sum
-  mapped as in the table above. For a centring slot, the direction of its
+  as it was latched at the close, mapped as in the table above. For a centring slot, the direction of its
   type (below). A zero gives no step: the slot writes nothing and changes no
   state.
 * step: 2^(20-n) in the coefficient's raw unit. For a decision slot n is the
@@ -978,13 +981,25 @@ edge C. Both are registered on edge C + 1 with the close, so they are the
 values before any slot of the sequence. If the deviation of a type is above
 its dead band (``CENTRE_CFG``), every centring slot of that type steps down;
 if it is below minus the dead band, every centring slot steps up; otherwise
-its centring slots write nothing.
+its centring slots write nothing. The centring slots of a type also write
+nothing in a window when, in the values registered on edge C + 1, any
+coefficient of the set moved by the common step in the centring direction
+would end at or beyond a bound of its range. Without this rule centring could
+hold g_0 or s_0 at a bound for ever, where neither a clamp run nor a runaway
+would ever see it, while the decision slots pushed the other three back.
+
+The centring slot of sub-converter 0 is followed by a snapshot cycle, which
+copies g_0 (or s_0) into its snapshot word like any other snapshot, when
+every decision-driven coefficient of the type is LOCKED in the centring
+slot's cycle and g_0 (s_0) is not at a bound. This keeps the snapshots of the
+two reference coefficients in step with the set.
 
 The common exponent of a type is the smallest exponent in use among its
 decision-driven coefficients (gains 1..3 or skews 1..3), which is the
 coarsest step, also registered on edge C + 1. Moving all four coefficients
 by the same amount leaves the ratios of the gains almost unchanged (by at
-most 6% of one step) and shifts all skews by a pure delay, so centring adds
+most 12% of one step within the clamps, and about 6% at the ±3% mismatch of
+the requirements) and shifts all skews by a pure delay, so centring adds
 almost nothing to the interleaving error.
 
 A centring step never changes a loop state. It does not count as a step for
@@ -1006,8 +1021,11 @@ The exponent in use is n = max(a, min(a + gear, t)), where a and t are the
 loop type's fields of ``LOOP_ACQ`` and ``LOOP_TRACK``. D is the loop type's
 field of ``DWELL_CFG``, and C and E are the change block length and bound of
 ``CHANGE_CFG``. Each decision step (after arbitration, not a runaway)
-updates the state as follows, every test looking at the state before the
-step:
+updates the state as follows. The tests of ACQUIRE, LOCKED and the gear use
+the state before the step, and every test of a count or a net movement uses
+the value after this step's own increment. For example, with N_lock = 32 the
+lock block ends on its 32nd step, and the coefficient locks on the 16th
+alternating step when the alternation count is 16:
 
 1. The alternation run becomes 1 when it was 0 or when the direction equals
    the previous step's, and otherwise rises by one. The clamp run rises by one
@@ -1028,8 +1046,8 @@ step:
 6. A drop wins over step 5. It raises the drop count by one (saturating at
    15) and the drop alarm. With a gear above zero, the gear falls by one and
    the dwell restarts at zero, and the coefficient stays LOCKED. At gear
-   zero, the state returns to ACQUIRE with the alternation run and the lock
-   block at zero.
+   zero, the state returns to ACQUIRE with the alternation run, the lock
+   block, the dwell and the change block at zero.
 7. In LOCKED, a lock block that ends on a step that is not a drop makes a
    snapshot due, whether or not it passes. The lock block has no other
    effect in LOCKED.
@@ -1039,7 +1057,11 @@ due on a step that ends at a bound, though the coefficient still locks on
 such a step. The clamp run is compared with ``RUNAWAY_CFG`` as "reaches or
 passes" too. Configuration written mid-block or mid-dwell applies from the
 next step, so a dwell that already stands at or past a newly lowered
-D · 2^gear raises the gear on the next step.
+D · 2^gear raises the gear on the next step. Lowering t (or raising a) does
+not lower the gear: the exponent in use is at most t at once, but a later
+drop only takes effect on the step size once the gear is back under t - a.
+Software that lowers t while a loop is locked should disable and re-enable
+the loop type.
 
 These events return a coefficient's state to its reset state: a runaway, an
 APB write of the coefficient (which lands whatever the loop does), a clear of
@@ -1140,7 +1162,7 @@ Scrubber
 Every store word (coefficients, snapshots and configuration) has three
 copies that change only on a granted write, which lands in all three on one
 edge. Consumers see the bitwise majority vote. The scrubber visits the words
-one per cycle in index order, 0 to 32 and again (the indices of the store
+one per cycle in index order, 0 to 35 and again (the indices of the store
 words are their register offsets from 0x100 divided by 4), and covers every
 word within 256 ``adc_clk`` cycles. It reads the three copies of a word on
 one edge, compares them in the next cycle and makes its write, if any, on the
