@@ -461,7 +461,7 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x170
      - ``LOCK_CFG``
      - RW
-     - 0x10000420
+     - 0x10000410
      - bits 7:0 lock block N_lock (2 to 255), bits 15:8 balance bound B
        (0 to N_lock), bits 31:24 alternation count (2 to 255), bits 23:16
        read 0 and are ignored
@@ -493,7 +493,7 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x184
      - ``DWELL_CFG``
      - RW
-     - 0x0C832080
+     - 0x20040010
      - dwell D of the offset (bits 9:0), gain (bits 19:10) and skew (bits
        29:20) loops, each 1 to 1023, in steps. Gear g is held for D · 2^g
        steps
@@ -506,7 +506,7 @@ at one ``adc_clk`` edge in the same interval.
    * - 0x18C
      - ``CENTRE_CFG``
      - RW
-     - 0x04000400
+     - 0x08000800
      - centring dead band of the gain set (bits 15:0) and of the skew set
        (bits 31:16), in raw units of the coefficient. A dead band under
        2 · 2^(20-a) lets the set swing by one common step every window
