@@ -34,13 +34,22 @@ converge spurs:
 	done; \
 	exit $${status:-0}
 
-# The NumPy loop model at the reset values of the loop words: lock times on 8 seeds per variant
-# and the spur figure of the set frozen after 2^26 samples
+# The NumPy loop model at the model's defaults (the reset values of the loop words): 8 seeds
+# for 2^28 samples in GOS and GO side by side, each with a copy that takes a step change after
+# 2^27 samples. Fails when a figure cannot be computed or a target is missed.
 .PHONY: loop-model
+
+LOOP_MODEL_ARGS ?= --seeds 8 --samples 2**28 --step-at 2**27
 
 loop-model:
 	@mkdir -p $(PERF_OUT)
-	@status=0; \
-	python3 dv/model/loop_model.py --seeds 8 --variant gos --lock-errors | tee $(PERF_OUT)/loop-model-gos.txt || status=$$?; \
-	python3 dv/model/loop_model.py --seeds 8 --variant go --no-spurs | tee $(PERF_OUT)/loop-model-go.txt || status=$$?; \
+	@start=$$(date +%s); \
+	python3 dv/model/loop_model.py --variant gos $(LOOP_MODEL_ARGS) > $(PERF_OUT)/loop-model-gos.txt 2>&1 & gos=$$!; \
+	python3 dv/model/loop_model.py --variant go $(LOOP_MODEL_ARGS) > $(PERF_OUT)/loop-model-go.txt 2>&1 & go=$$!; \
+	status=0; \
+	wait $$gos || status=$$?; \
+	wait $$go || status=$$?; \
+	cat $(PERF_OUT)/loop-model-gos.txt; \
+	tail -n +3 $(PERF_OUT)/loop-model-go.txt; \
+	echo "loop-model: $$(( $$(date +%s) - start )) s, exit status $$status"; \
 	exit $$status

@@ -2,13 +2,15 @@
 """Beat-level model of the calibration loops, used to choose the loop defaults.
 
 A four-way converter with gain, offset and skew mismatch, noise, 12-bit
-quantization and clipping digitizes a periodic multitone. The output is
-corrected with the integer arithmetic of the datapath, and the estimator
-follows the rules of the specification: per-beat decisions, 256-beat windows,
-settling beats after every step sequence, steps with common-mode g_0 and s_0,
-clamp, runaway, lock by alternation or by balance block, gear shift and drop.
-The health monitor is left out apart from its first gate, because its gate
-stays down on this traffic. Every seed runs side by side in numpy arrays.
+quantization and clipping digitizes a multitone. The output is corrected with
+the integer arithmetic of the datapath, and the estimator follows the rules of
+the specification: per-beat decisions (skew as magnitude sums), 256-beat
+windows, settling beats after every step sequence, common centring of the gain
+and skew sets, clamp, runaway, lock by alternation or balance block, gears on a
+dwell schedule and drops on the change block. The health monitor is left out
+apart from its first gate, because its gate stays down on this traffic. Skew
+windows are taken to close with the others, which holds while no beat is over
+range. Every seed runs side by side in numpy arrays.
 
 After the run the coefficients are frozen and the interleaving spurs of 1,024
 further output beats are measured on a 16,384-point FFT, as dv/model/spur.py
@@ -16,6 +18,8 @@ does for a dumped record.
 """
 
 import argparse
+import copy
+import math
 import re
 import sys
 import time
@@ -28,12 +32,14 @@ import spur  # noqa: E402
 
 LANES = 16
 SUBADCS = 4
+GROUPS = LANES // SUBADCS
 WINDOW_BEATS = 256
 FFT_POINTS = spur.FFT_POINTS
 RECORD = FFT_POINTS
 FULL_SCALE = 2048.0
+SAMPLE_RATE = 1.28e9
 
-# Coefficient order of the step sequence: offsets 0..3, gains 0..3, skews 0..3
+# Coefficient order: offsets 0..3, gains 0..3, skews 0..3
 OFFSET, GAIN, SKEW = 0, 1, 2
 TYPE_NAMES = ("offset", "gain", "skew")
 COEFS = 12
@@ -43,12 +49,22 @@ CLAMP_LOW = np.array([-32768] * 4 + [985662] * 4 + [-20971] * 4, dtype=np.int64)
 CLAMP_HIGH = np.array([32768] * 4 + [1111490] * 4 + [20971] * 4, dtype=np.int64)
 IDENTITY = np.array([0] * 4 + [GAIN_ONE] * 4 + [0] * 4, dtype=np.int64)
 
+# g_0 and s_0 move only by centring
+DECISION = np.ones(COEFS, dtype=bool)
+DECISION[[4, 8]] = False
+
 # Datapath stages from the port to the estimator, and the gate after reset (eight clean short
 # windows of 64 beats, the first starting on the third edge, evaluated three edges later)
 DATAPATH_STAGES = {"gos": 10, "go": 5}
 GATE_BEATS = 2 + 8 * 64 + 3
+SKEW_SUM_BITS = 28
 
 SAMPLES_2_21 = 1 << 21
+MAX_GEAR = 8
+
+# Physical units of the error reports: LSB, ppm of gain, ppm of the sample period
+UNIT_SCALE = np.array([512.0] * 4 + [GAIN_ONE / 1e6] * 4 + [GAIN_ONE / 1e6] * 4)
+UNIT_NAMES = ("LSB", "ppm", "ppm Ts")
 
 
 def differentiator_taps():
@@ -67,33 +83,62 @@ def differentiator_taps():
 
 
 class LoopConfig:
-    def __init__(self, acq=(12, 12, 12), track=(16, 16, 18), n_lock=32, bound=4, drop=12,
-                 alternation=16, runaway=8, gear_blocks=1):
+    """Loop words; the defaults here are the reset values the model run chose."""
+
+    def __init__(self, acq=(12, 12, 12), track=(20, 20, 20), dwell=(64, 200, 64), n_lock=32,
+                 bound=4, alternation=16, runaway=8, change_length=1024, change_bound=176,
+                 deadband=(1024, 1024)):
         self.acq = np.array(acq, dtype=np.int64)
         self.track = np.array(track, dtype=np.int64)
+        self.dwell = np.array(dwell, dtype=np.int64)
         self.n_lock = n_lock
         self.bound = bound
-        self.drop = drop
         self.alternation = alternation
         self.runaway = runaway
-        # Passing blocks in a row for one gear step. The specification has 1; larger values are
-        # an experiment, not a register field.
-        self.gear_blocks = gear_blocks
+        self.change_length = change_length
+        self.change_bound = change_bound
+        self.deadband = np.array(deadband, dtype=np.int64)
+        self.check()
+
+    def check(self):
+        problems = []
+        if ((self.acq < 12) | (self.acq > 20) | (self.track < 12) | (self.track > 20)).any():
+            problems.append("exponents must lie in 12..20")
+        if ((self.dwell < 1) | (self.dwell > 1023)).any():
+            problems.append("D must lie in 1..1023")
+        if not 2 <= self.n_lock <= 255 or not 0 <= self.bound <= self.n_lock:
+            problems.append("N_lock must lie in 2..255 and B in 0..N_lock")
+        if not 2 <= self.alternation <= 255:
+            problems.append("alternation count must lie in 2..255")
+        if not 16 <= self.change_length <= 4095 or not 1 <= self.change_bound < self.change_length:
+            problems.append("C must lie in 16..4095 and E in 1..C-1")
+        if ((self.deadband < 0) | (self.deadband > 65535)).any():
+            problems.append("dead bands must lie in 0..65535")
+        if problems:
+            raise SystemExit("loop_model: " + ", ".join(problems))
 
     def registers(self):
-        acq = self.acq[0] | self.acq[1] << 8 | self.acq[2] << 16
-        track = self.track[0] | self.track[1] << 8 | self.track[2] << 16
-        lock = self.n_lock | self.bound << 8 | self.drop << 16 | self.alternation << 24
-        return int(acq), int(track), int(lock)
+        def per_type(values, width):
+            return sum(int(v) << (width * t) for t, v in enumerate(values))
+
+        return {
+            "LOOP_ACQ": per_type(self.acq, 8),
+            "LOOP_TRACK": per_type(self.track, 8),
+            "LOCK_CFG": self.n_lock | self.bound << 8 | self.alternation << 24,
+            "DWELL_CFG": per_type(self.dwell, 10),
+            "CHANGE_CFG": self.change_length | self.change_bound << 16,
+            "CENTRE_CFG": per_type(self.deadband, 16),
+        }
 
     def describe(self):
-        acq, track, lock = self.registers()
-        return (f"LOOP_ACQ 0x{acq:08X} ({'/'.join(map(str, self.acq))}), "
-                f"LOOP_TRACK 0x{track:08X} ({'/'.join(map(str, self.track))}), "
-                f"LOCK_CFG 0x{lock:08X} (N_lock {self.n_lock}, B {self.bound}, "
-                f"drop {self.drop}, alternation {self.alternation}), RUNAWAY_CFG {self.runaway}"
-                + (f", EXPERIMENT gear step after {self.gear_blocks} passing blocks in a row"
-                   if self.gear_blocks != 1 else ""))
+        words = " ".join(f"{name} 0x{value:08X}" for name, value in self.registers().items())
+        fields = (f"acquisition {'/'.join(map(str, self.acq))}, "
+                  f"tracking {'/'.join(map(str, self.track))}, "
+                  f"D {'/'.join(map(str, self.dwell))}, N_lock {self.n_lock}, B {self.bound}, "
+                  f"alternation {self.alternation}, C {self.change_length}, "
+                  f"E {self.change_bound}, dead band {'/'.join(map(str, self.deadband))}, "
+                  f"RUNAWAY_CFG {self.runaway}")
+        return words + "\n  " + fields
 
 
 class Converter:
@@ -224,16 +269,35 @@ class Datapath:
         return np.clip(v[:, first:first + count] + c, -32768, 32767)
 
 
-def window_sums(y):
-    """Vote sums of one window (y holds its 4,096 samples and the next one)."""
+def window_sums(y, beat_over):
+    """Window sums from the 4,096 samples of one window and the next sample.
+
+    beat_over flags the over-range beats from the one before the window to the
+    one after it.
+    """
     seeds = y.shape[0]
-    counted = y[:, :WINDOW_BEATS * LANES].reshape(seeds, -1, SUBADCS)
-    offset = np.sign(counted).sum(axis=1)
-    magnitude = np.abs(counted)
-    gain = np.sign(magnitude[:, :, :1] - magnitude[:, :, 1:]).sum(axis=1)
-    gap = np.abs(np.diff(y[:, :WINDOW_BEATS * LANES + 1], axis=1)).reshape(seeds, -1, SUBADCS)
-    skew = np.sign(gap[:, :, 0:3] - gap[:, :, 1:4]).sum(axis=1)
-    return offset, gain, skew
+    counted = ~beat_over[:, 1:-1]
+    skew_counted = counted & ~beat_over[:, :-2] & ~beat_over[:, 2:]
+    samples = y[:, :WINDOW_BEATS * LANES].reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
+
+    offset = np.sign(samples).sum(axis=2)
+    magnitude = np.abs(samples)
+    gain = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=2)
+
+    # The boundary term of sub-converter 3 in group 3 reaches into the next beat
+    gap = np.abs(np.diff(y[:, :WINDOW_BEATS * LANES + 1], axis=1))
+    gap = gap.reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
+    terms = gap[..., 0:3] - gap[..., 1:4]
+    terms[:, :, GROUPS - 1, 2] *= ~beat_over[:, 2:]
+    skew = terms.sum(axis=2)
+
+    offset_sum = (offset * counted[..., None]).sum(axis=1)
+    gain_sum = (gain * counted[..., None]).sum(axis=1)
+    skew_sum = (skew * skew_counted[..., None]).sum(axis=1)
+    limit = 1 << (SKEW_SUM_BITS - 1)
+    if (skew_sum >= limit).any() or (skew_sum < -limit).any():
+        raise SystemExit("loop_model: skew window sum outside its 28 bits")
+    return offset_sum, gain_sum, skew_sum
 
 
 class Estimator:
@@ -242,172 +306,257 @@ class Estimator:
         self.active = np.ones(COEFS, dtype=bool)
         if variant == "go":
             self.active[8:] = False
-        self.slots = int(self.active.sum())
+        self.slots = int((self.active & DECISION).sum()) + 4 * (2 if variant == "gos" else 1)
         self.coef = np.tile(IDENTITY, (seeds, 1))
         self.snap = self.coef.copy()
         shape = (seeds, COEFS)
         self.locked = np.zeros(shape, dtype=bool)
-        self.alt = np.zeros(shape, dtype=np.int64)
-        self.previous = np.zeros(shape, dtype=np.int64)
-        self.clamp_run = np.zeros(shape, dtype=np.int64)
-        self.count = np.zeros(shape, dtype=np.int64)
-        self.net = np.zeros(shape, dtype=np.int64)
-        self.gear = np.zeros(shape, dtype=np.int64)
-        self.passes = np.zeros(shape, dtype=np.int64)
+        self.fields = ("alt", "previous", "clamp_run", "lock_count", "lock_net", "gear", "dwell",
+                       "change_count", "change_net", "drops")
+        for name in self.fields:
+            setattr(self, name, np.zeros(shape, dtype=np.int64))
         self.runaways = np.zeros(shape, dtype=np.int64)
         self.acq = config.acq[COEF_TYPE]
         self.track = config.track[COEF_TYPE]
+        self.dwell_length = config.dwell[COEF_TYPE]
 
     def reset_state(self, mask):
-        for field in (self.alt, self.previous, self.clamp_run, self.count, self.net, self.gear,
-                      self.passes):
-            field[mask] = 0
+        for name in self.fields:
+            getattr(self, name)[mask] = 0
         self.locked[mask] = False
 
     def exponent(self):
         return np.maximum(self.acq, np.minimum(self.acq + self.gear, self.track))
 
     def step(self, offset_sum, gain_sum, skew_sum, running):
-        """One step sequence; returns lock events and the snapshots written, per seed."""
+        """One step sequence on the sums of the windows that closed."""
         cfg = self.cfg
+        exponent = self.exponent()
+        gear = self.gear.copy()
         direction = np.zeros_like(self.coef)
         direction[:, 0:4] = np.sign(offset_sum)
-        direction[:, 4] = -np.sign((self.coef[:, 4:8] - GAIN_ONE).sum(axis=1))
         direction[:, 5:8] = np.sign(gain_sum)
-        direction[:, 8] = -np.sign(self.coef[:, 8:12].sum(axis=1))
         direction[:, 9:12] = -np.sign(skew_sum)
-        direction[:, ~self.active] = 0
+        direction[:, ~(self.active & DECISION)] = 0
         direction[~running] = 0
         moving = direction != 0
 
-        stepped = np.clip(self.coef + direction * (1 << (20 - self.exponent())), CLAMP_LOW, CLAMP_HIGH)
+        # Centring inputs, registered with the close
+        deviation = {GAIN: (self.coef[:, 4:8] - GAIN_ONE).sum(axis=1),
+                     SKEW: self.coef[:, 8:12].sum(axis=1)}
+        coarsest = {GAIN: exponent[:, 5:8].min(axis=1), SKEW: exponent[:, 9:12].min(axis=1)}
+
+        # Decision step, clamp and runaway
+        stepped = np.clip(self.coef + direction * (1 << (20 - exponent)), CLAMP_LOW, CLAMP_HIGH)
         clamped = moving & ((stepped == CLAMP_LOW) | (stepped == CLAMP_HIGH))
         clamp_run = np.where(clamped, np.minimum(self.clamp_run + 1, 255), 0)
         runaway = moving & (clamp_run == cfg.runaway)
         normal = moving & ~runaway
-
-        # Runaway: snapshot restored, state back to reset
         self.coef = np.where(runaway, np.clip(self.snap, CLAMP_LOW, CLAMP_HIGH), self.coef)
         self.runaways += runaway
         self.last_runaway = runaway
         self.reset_state(runaway)
 
-        # Ordinary step and its state update
         self.coef = np.where(normal, stepped, self.coef)
         self.clamp_run = np.where(normal, clamp_run, self.clamp_run)
         turn = (self.alt == 0) | (direction == self.previous)
         self.alt = np.where(normal, np.where(turn, 1, np.minimum(self.alt + 1, 255)), self.alt)
         self.previous = np.where(normal, direction, self.previous)
-        self.count = np.where(normal, self.count + 1, self.count)
-        self.net = np.where(normal, self.net + direction, self.net)
-        block_end = normal & (self.count >= cfg.n_lock)
-        passed = block_end & (np.abs(self.net) <= cfg.bound)
-        excessive = block_end & (np.abs(self.net) > cfg.drop)
-        self.count[block_end] = 0
-        self.net[block_end] = 0
+
+        # Lock block
+        self.lock_count = np.where(normal, self.lock_count + 1, self.lock_count)
+        self.lock_net = np.where(normal, self.lock_net + direction, self.lock_net)
+        lock_end = normal & (self.lock_count >= cfg.n_lock)
+        passed = lock_end & (np.abs(self.lock_net) <= cfg.bound)
+        self.lock_count[lock_end] = 0
+        self.lock_net[lock_end] = 0
 
         acquiring = normal & ~self.locked
-        locking = acquiring & ((self.alt >= cfg.alternation) | passed)
-        self.gear[locking] = 0
-        self.count[locking] = 0
-        self.net[locking] = 0
-
         tracking = normal & self.locked
-        self.passes = np.where(tracking & block_end, np.where(passed, self.passes + 1, 0), self.passes)
-        self.passes[locking] = 0
-        gear_up = tracking & passed & (self.passes >= cfg.gear_blocks) & (self.acq + self.gear < self.track)
-        self.passes[gear_up] = 0
-        self.gear[gear_up] += 1
-        dropping = tracking & excessive
-        self.locked[dropping] = False
-        self.gear[dropping] = 0
-        self.alt[dropping] = 0
-        self.passes[dropping] = 0
-        self.locked[locking] = True
 
-        snapshot = (locking | (tracking & passed)) & ~clamped
+        # Change block
+        self.change_count = np.where(tracking, self.change_count + 1, self.change_count)
+        self.change_net = np.where(tracking, self.change_net + direction, self.change_net)
+        change_end = tracking & (self.change_count >= cfg.change_length)
+        change_net = self.change_net.copy()
+        drop = change_end & (np.abs(self.change_net) > cfg.change_bound)
+        self.change_count[change_end] = 0
+        self.change_net[change_end] = 0
+
+        # Dwell
+        top = self.acq + gear >= self.track
+        complete = tracking & ~top & (self.dwell + 1 >= self.dwell_length << gear)
+        self.dwell = np.where(tracking, np.where(top | complete, 0, self.dwell + 1), self.dwell)
+        self.gear = np.where(complete & ~drop, gear + 1, self.gear)
+
+        # Drop: one gear back, or back to acquisition from gear 0
+        self.drops = np.where(drop, np.minimum(self.drops + 1, 15), self.drops)
+        self.gear = np.where(drop & (gear > 0), gear - 1, self.gear)
+        self.dwell[drop] = 0
+        lost = drop & (gear == 0)
+        self.locked[lost] = False
+        self.alt[lost] = 0
+        self.lock_count[lost] = 0
+        self.lock_net[lost] = 0
+
+        # Lock
+        locking = acquiring & ((self.alt >= cfg.alternation) | passed)
+        self.locked[locking] = True
+        for field in (self.gear, self.dwell, self.lock_count, self.lock_net, self.change_count,
+                      self.change_net):
+            field[locking] = 0
+
+        snapshot = (locking | (tracking & lock_end & ~drop)) & ~clamped
         self.snap = np.where(snapshot, self.coef, self.snap)
-        return locking, dropping, snapshot.sum(axis=1)
+
+        # Centring slots of gain and skew
+        for kind, base in ((GAIN, 4), (SKEW, 8)):
+            if not self.active[base]:
+                continue
+            band = cfg.deadband[kind - 1]
+            sense = np.where(deviation[kind] > band, -1, np.where(deviation[kind] < -band, 1, 0))
+            sense = np.where(running, sense, 0)
+            amount = (sense << (20 - coarsest[kind]))[:, None]
+            part = slice(base, base + SUBADCS)
+            self.coef[:, part] = np.clip(self.coef[:, part] + amount, CLAMP_LOW[part],
+                                         CLAMP_HIGH[part])
+
+        return {"locking": locking, "drop": drop, "snapshots": snapshot.sum(axis=1),
+                "change_end": change_end, "change_net": change_net, "top": top,
+                "moving": normal}
 
     def type_locked(self):
-        locked = self.locked.reshape(-1, 3, SUBADCS).all(axis=2)
+        decided = self.locked | ~DECISION
+        locked = decided.reshape(-1, 3, SUBADCS).all(axis=2)
         return locked & self.active.reshape(3, SUBADCS).all(axis=1)
 
 
-def run(variant, seeds, config, samples, tones=16, noise=0.5, mismatch=None, spur_beats=True,
-        track_errors=False, coherent=False):
-    """Loops on every seed up to the given sample count; lock times, events and spurs."""
-    mismatch = mismatch or {}
-    converter = Converter(seeds, tones=tones, noise_rms=noise, coherent=coherent, **mismatch)
-    datapath = Datapath(variant)
-    estimator = Estimator(len(seeds), config, variant)
-    settle_fixed = DATAPATH_STAGES[variant] + 2
-    pad = 1
-    types = 3 if variant == "gos" else 2
-    ideal = converter.ideal()
-    acq_step = (1 << (20 - config.acq))[COEF_TYPE].astype(np.float64)
+def differential_error(coef, ideal):
+    """Coefficient error in physical units, with the common mode of gain and skew removed."""
+    error = (coef - ideal) / UNIT_SCALE
+    for base in (4, 8):
+        part = error[:, base:base + SUBADCS]
+        part -= part.mean(axis=1, keepdims=True)
+    return error
 
-    position = np.full(len(seeds), GATE_BEATS, dtype=np.int64)
-    first_lock = np.full((len(seeds), 3), -1, dtype=np.int64)
-    lock_losses = np.zeros((len(seeds), 3), dtype=np.int64)
-    locked_at_limit = np.zeros((len(seeds), 3), dtype=bool)
-    was_locked = np.zeros((len(seeds), 3), dtype=bool)
-    lock_errors = []
-    coef_drops = 0
-    late_runaways = 0
-    windows = 0
-    over_range = 0
-    end_beat = samples // LANES
 
-    while position.min() < end_beat:
-        running = position < end_beat
-        code, over = converter.samples(position - pad, WINDOW_BEATS + 2 * pad)
-        over_range += int(over.sum())
-        y = datapath.correct(code, estimator.coef, pad * LANES, WINDOW_BEATS * LANES + 1)
-        offset_sum, gain_sum, skew_sum = window_sums(y)
-        locking, dropping, snapshots = estimator.step(offset_sum, gain_sum, skew_sum, running)
-        coef_drops += int(dropping[running].sum())
-        late = running & (position * LANES > SAMPLES_2_21)
-        late_runaways += int(estimator.last_runaway[late].sum())
-        if track_errors and locking.any():
-            error = np.abs(estimator.coef - ideal) / acq_step
-            rows, cols = np.nonzero(locking & running[:, None])
-            lock_errors.extend(zip(cols.tolist(), error[rows, cols].tolist()))
-        windows += 1
+class Simulation:
+    """One variant on every seed, advanced window by window; copied to branch off a step change."""
 
-        close_sample = (position + WINDOW_BEATS) * LANES
+    def __init__(self, variant, seeds, config, tones=16, noise=0.5, mismatch=None,
+                 coherent=False):
+        mismatch = dict(mismatch or {})
+        if variant == "go":
+            mismatch["skew"] = 0.0
+        self.variant = variant
+        self.seeds = list(seeds)
+        self.config = config
+        self.converter = Converter(seeds, tones=tones, noise_rms=noise, coherent=coherent,
+                                   **mismatch)
+        self.datapath = Datapath(variant)
+        self.estimator = Estimator(len(seeds), config, variant)
+        self.settle_fixed = DATAPATH_STAGES[variant] + 4
+        self.types = 3 if variant == "gos" else 2
+        self.ideal = self.converter.ideal()
+        count = len(seeds)
+        self.position = np.full(count, GATE_BEATS, dtype=np.int64)
+        self.first_lock = np.full((count, 3), -1, dtype=np.int64)
+        self.lock_losses = np.zeros((count, 3), dtype=np.int64)
+        self.locked_at_limit = np.zeros((count, 3), dtype=bool)
+        self.was_locked = np.zeros((count, 3), dtype=bool)
+        self.lock_errors = [[] for _ in range(3)]
+        self.drop_samples = []
+        self.late_runaways = 0
+        self.windows = 0
+        self.over_range = 0
+        # Squared error while in each gear (last column: acquisition), per loop type
+        self.gear_square = np.zeros((3, MAX_GEAR + 2))
+        self.gear_windows = np.zeros((3, MAX_GEAR + 2))
+        self.gear_stats = True
+        # Change blocks at the tracking exponent and decision steps, from quiet_from on
+        self.quiet_from = None
+        self.change_nets = [[] for _ in range(3)]
+        self.quiet_steps = np.zeros(3)
+        self.quiet_samples = 0
+        self.trace_from = None
+        self.trace = []
+
+    def sample(self):
+        return self.position * LANES
+
+    def advance(self, end_sample):
+        estimator = self.estimator
+        end_beat = end_sample // LANES
+        pad = 1
+        while (self.position < end_beat).any():
+            running = self.position < end_beat
+            code, over = self.converter.samples(self.position - pad, WINDOW_BEATS + 2 * pad)
+            self.over_range += int(over[running].sum())
+            beat_over = over.reshape(len(self.seeds), -1, LANES).any(axis=2)
+            y = self.datapath.correct(code, estimator.coef, pad * LANES, WINDOW_BEATS * LANES + 1)
+            sums = window_sums(y, beat_over)
+            events = estimator.step(*sums, running)
+            self.windows += 1
+            close = (self.position + WINDOW_BEATS) * LANES
+            self.record(events, running, close)
+            settle = estimator.slots + events["snapshots"] + self.settle_fixed
+            self.position = np.where(running, self.position + WINDOW_BEATS + settle, self.position)
+
+    def record(self, events, running, close):
+        estimator = self.estimator
+        error = differential_error(estimator.coef, self.ideal)
+        live = running[:, None]
+
+        rows, cols = np.nonzero(events["locking"] & live)
+        for row, col in zip(rows, cols):
+            self.lock_errors[COEF_TYPE[col]].append(abs(error[row, col]))
+        rows, cols = np.nonzero(events["drop"] & live)
+        for row, col in zip(rows, cols):
+            self.drop_samples.append((int(close[row]), int(col)))
+        late = running & (close > SAMPLES_2_21)
+        self.late_runaways += int(estimator.last_runaway[late].sum())
+
         now_locked = estimator.type_locked()
-        newly = now_locked & (first_lock < 0) & running[:, None]
-        first_lock[newly] = np.repeat(close_sample[:, None], 3, axis=1)[newly]
-        lock_losses += (was_locked & ~now_locked & running[:, None])
-        was_locked = np.where(running[:, None], now_locked, was_locked)
-        in_time = running & (close_sample <= SAMPLES_2_21)
-        locked_at_limit[in_time] = now_locked[in_time]
+        newly = now_locked & (self.first_lock < 0) & live
+        self.first_lock[newly] = np.repeat(close[:, None], 3, axis=1)[newly]
+        self.lock_losses += self.was_locked & ~now_locked & live
+        self.was_locked = np.where(live, now_locked, self.was_locked)
+        in_time = running & (close <= SAMPLES_2_21)
+        self.locked_at_limit[in_time] = now_locked[in_time]
 
-        settle = estimator.slots + snapshots + settle_fixed
-        position = np.where(running, position + WINDOW_BEATS + settle, position)
+        decided = live & DECISION & estimator.active
+        if self.gear_stats:
+            slot = np.where(estimator.locked, estimator.gear, MAX_GEAR + 1)
+            for kind in range(3):
+                mask = decided & (COEF_TYPE == kind)
+                np.add.at(self.gear_square[kind], slot[mask], error[mask] ** 2)
+                np.add.at(self.gear_windows[kind], slot[mask], 1.0)
 
-    result = {
-        "variant": variant,
-        "seeds": list(seeds),
-        "types": types,
-        "first_lock": first_lock[:, :types],
-        "locked_at_limit": locked_at_limit[:, :types],
-        "locked_at_end": was_locked[:, :types],
-        "lock_losses": lock_losses[:, :types],
-        "coef_drops": coef_drops,
-        "runaways": int(estimator.runaways.sum()),
-        "late_runaways": late_runaways,
-        "windows": windows,
-        "over_range": over_range,
-        "coef": estimator.coef,
-        "ideal": ideal,
-        "exponent": estimator.exponent(),
-        "lock_errors": np.array(lock_errors).reshape(-1, 2),
-    }
-    if spur_beats:
-        result["spurs"] = frozen_spurs(converter, datapath, estimator.coef, position)
-    return result
+        if self.quiet_from is not None:
+            quiet = running & (close > self.quiet_from)
+            at_top = events["change_end"] & events["top"] & quiet[:, None]
+            for kind in range(3):
+                mask = at_top & (COEF_TYPE == kind)
+                self.change_nets[kind].extend(events["change_net"][mask].tolist())
+                self.quiet_steps[kind] += (events["moving"] & quiet[:, None]
+                                           & (COEF_TYPE == kind)).sum()
+            self.quiet_samples += int(((WINDOW_BEATS + estimator.slots + events["snapshots"]
+                                        + self.settle_fixed) * LANES)[quiet].sum())
+
+        if self.trace_from is not None and (close > self.trace_from).any():
+            self.trace.append((close.copy(), running.copy(), error.astype(np.float32)))
+
+    def step_change(self, subconverter, gain, skew):
+        converter = self.converter
+        converter.gain[:, subconverter] += gain
+        if self.variant == "gos":
+            converter.skew[:, subconverter] += skew
+        converter.length = 0
+        self.ideal = converter.ideal()
+
+    def spurs(self):
+        converter = copy.deepcopy(self.converter)
+        return frozen_spurs(converter, self.datapath, self.estimator.coef, self.position)
 
 
 def frozen_spurs(converter, datapath, coef, position):
@@ -419,86 +568,191 @@ def frozen_spurs(converter, datapath, coef, position):
     figures = []
     for row in range(y.shape[0]):
         result = spur.measure(y[row] / 16.0, [int(b) for b in converter.tone_bins[row]])
+        if result["image"] is None:
+            raise SystemExit("loop_model: no image bin could be measured")
         figures.append((result["image"][0], result["offset"][0]))
     return np.array(figures)
 
 
-def log2(value):
-    return np.log2(value) if value > 0 else float("nan")
+def run(variant, seeds, config, samples, step_at=0, step_sub=2, step_gain=0.005,
+        step_skew=0.003, spurs=True, **converter_args):
+    """Loops to the sample count; with step_at, a copy takes a step change at that sample."""
+    sim = Simulation(variant, seeds, config, **converter_args)
+    branch = None
+    if step_at:
+        sim.trace_from = step_at - step_at // 4
+        sim.advance(step_at)
+        branch = copy.deepcopy(sim)
+        branch.gear_stats = False
+        branch.trace = []
+        branch.trace_from = 0
+        branch.step_start = branch.sample()
+        branch.step_change(step_sub, step_gain, step_skew)
+        sim.trace_from = None
+        sim.quiet_from = step_at
+    else:
+        sim.quiet_from = samples // 2
+    sim.advance(samples)
+    if branch is not None:
+        branch.advance(samples)
+    result = {"sim": sim, "branch": branch, "samples": samples, "step_at": step_at,
+              "step_sub": step_sub}
+    if spurs:
+        result["spurs"] = sim.spurs()
+    return result
 
 
-def print_report(result, config, samples, out=sys.stdout):
-    variant = result["variant"]
-    seeds = len(result["seeds"])
-    print(f"variant {variant.upper()}, {seeds} seeds, {result['windows']} windows, "
-          f"{samples} samples (2^{log2(samples):.1f})", file=out)
-    print(f"  lock time in samples (first time the loop type is locked; limit 2^21 = {SAMPLES_2_21})",
-          file=out)
-    print(f"  {'loop':8s} {'locked':>8s} {'median':>10s} {'worst':>10s} {'log2 worst':>10s} "
-          f"{'held@2^21':>9s} {'losses':>6s}", file=out)
-    for t in range(result["types"]):
-        times = result["first_lock"][:, t]
-        locked = times >= 0
-        in_time = locked & (times <= SAMPLES_2_21)
-        median = int(np.median(times[locked])) if locked.any() else -1
-        worst = int(times.max()) if locked.all() else -1
-        worst_text = str(worst) if worst >= 0 else "never"
-        print(f"  {TYPE_NAMES[t]:8s} {int(in_time.sum()):>3d}/{seeds:<4d} {median:>10d} {worst_text:>10s} "
-              f"{log2(worst) if worst > 0 else float('nan'):>10.2f} "
-              f"{int(result['locked_at_limit'][:, t].sum()):>4d}/{seeds:<4d} "
-              f"{int(result['lock_losses'][:, t].sum()):>6d}", file=out)
-    print(f"  runaways {result['runaways']} ({result['late_runaways']} after 2^21 samples), "
-          f"drops from lock {result['coef_drops']}, "
-          f"over-range samples {result['over_range']}", file=out)
-    error = result["coef"] - result["ideal"]
-    units = np.array([512.0] * 4 + [GAIN_ONE / 1e6] * 4 + [GAIN_ONE / 1e6] * 4)
-    names = ("offset LSB", "gain ppm", "skew ppm Ts")
+def settled_residual(sim, kind):
+    """RMS error of a type's decision-driven coefficients over the trace before the step."""
+    columns = np.nonzero(DECISION & (COEF_TYPE == kind))[0]
+    values = [error[running][:, columns].ravel() for close, running, error in sim.trace]
+    values = np.concatenate(values) if values else np.zeros(0)
+    return float(np.sqrt(np.mean(values.astype(np.float64) ** 2))) if values.size else math.nan
+
+
+def recovery_times(branch, column, limit):
+    """Samples from the step until the coefficient's error is first within the limit, per seed."""
+    times = np.full(len(branch.seeds), -1, dtype=np.int64)
+    for close, running, error in branch.trace:
+        inside = running & (times < 0) & (np.abs(error[:, column]) <= limit)
+        times[inside] = close[inside] - branch.step_start[inside]
+    return times
+
+
+def false_drop_rate(sim, kind):
+    """Gaussian estimate of false drops per hour of converter time for one loop type."""
+    cfg = sim.config
+    nets = np.array(sim.change_nets[kind], dtype=np.float64)
+    if nets.size < 16 or sim.quiet_samples == 0:
+        return math.nan, math.nan, nets.size
+    sigma = float(np.sqrt(np.mean(nets ** 2)))
+    # The net movement has the parity of C, so the first dropping value is E + 1 or E + 2
+    first = cfg.change_bound + 1 + ((cfg.change_bound + 1 - cfg.change_length) % 2)
+    probability = math.erfc((first - 1) / (sigma * math.sqrt(2.0)))
+    steps_per_sample = sim.quiet_steps[kind] / sim.quiet_samples
+    blocks_per_hour = steps_per_sample * SAMPLE_RATE * 3600.0 / cfg.change_length
+    return sigma, probability * blocks_per_hour, nets.size
+
+
+def quantiles(values):
+    values = np.asarray(values, dtype=np.float64)
+    if values.size == 0:
+        return math.nan, math.nan
+    return float(np.median(values)), float(values.max())
+
+
+def print_report(result, out=sys.stdout):
+    """Prints the variant's table; returns 2 when a promised figure is missing, 1 on a miss."""
+    sim = result["sim"]
+    branch = result["branch"]
+    samples = result["samples"]
+    seeds = len(sim.seeds)
+    missing = []
+    miss = False
+
+    def line(text=""):
+        print(text, file=out)
+
+    line(f"variant {sim.variant.upper()}, {seeds} seeds, {sim.windows} windows, "
+         f"{samples} samples (2^{math.log2(samples):.1f}), over-range samples {sim.over_range}")
+    line(f"  {'loop':7s} {'locked':>7s} {'lock median':>12s} {'lock worst':>11s} "
+         f"{'err@lock med':>13s} {'err@lock worst':>14s} {'unit':>6s}")
+    for kind in range(sim.types):
+        times = sim.first_lock[:, kind]
+        in_time = (times >= 0) & (times <= SAMPLES_2_21)
+        miss |= not in_time.all()
+        median, worst = quantiles(times[times >= 0])
+        worst_text = f"{int(worst):>11d}" if (times >= 0).all() else f"{'never':>11s}"
+        error_median, error_worst = quantiles(sim.lock_errors[kind])
+        if math.isnan(error_median):
+            missing.append(f"{TYPE_NAMES[kind]} error at lock")
+        line(f"  {TYPE_NAMES[kind]:7s} {int(in_time.sum()):>3d}/{seeds:<3d} {median:>12.0f} "
+             f"{worst_text} {error_median:>13.3g} {error_worst:>14.3g} {UNIT_NAMES[kind]:>6s}")
+
+    line("  residual (rms) while at each gear, and acquisition")
+    gears = [f"g{g}" for g in range(MAX_GEAR + 1)] + ["acq"]
+    line("  " + f"{'loop':7s}" + "".join(f"{g:>9s}" for g in gears))
+    for kind in range(sim.types):
+        windows = sim.gear_windows[kind]
+        rms = np.sqrt(sim.gear_square[kind] / np.maximum(windows, 1))
+        cells = [f"{r:>9.3g}" if n else f"{'-':>9s}" for r, n in zip(rms, windows)]
+        line("  " + f"{TYPE_NAMES[kind]:7s}" + "".join(cells))
+
+    final = np.abs(differential_error(sim.estimator.coef, sim.ideal))
+    exponent = sim.estimator.exponent()
     parts = []
-    for t in range(result["types"]):
-        span = np.abs(error[:, 4 * t:4 * t + 4] / units[4 * t:4 * t + 4])
-        parts.append(f"{names[t]} {span.max():.3g}")
-    print(f"  final error against the centred ideal (worst): {', '.join(parts)}", file=out)
-    exponent = result["exponent"]
-    parts = [f"{TYPE_NAMES[t]} {exponent[:, 4 * t:4 * t + 4].min()}..{exponent[:, 4 * t:4 * t + 4].max()}"
-             for t in range(result["types"])]
-    print(f"  exponent in use at the end: {', '.join(parts)}", file=out)
+    for kind in range(sim.types):
+        mask = DECISION & (COEF_TYPE == kind)
+        parts.append(f"{TYPE_NAMES[kind]} {np.median(final[:, mask]):.3g}/{final[:, mask].max():.3g} "
+                     f"{UNIT_NAMES[kind]} (exponent {exponent[:, mask].min()}..{exponent[:, mask].max()})")
+    line(f"  final error median/worst: {', '.join(parts)}")
+
     if "spurs" in result:
         spurs = result["spurs"]
-        print(f"  spurs with coefficients frozen after the run (16,384-point FFT, dBc): "
-              f"worst image {spurs[:, 0].max():.1f} (median {np.median(spurs[:, 0]):.1f}), "
-              f"worst offset {spurs[:, 1].max():.1f}", file=out)
-    if result["lock_errors"].size:
-        events = result["lock_errors"]
-        for t in range(result["types"]):
-            errors = events[COEF_TYPE[events[:, 0].astype(int)] == t, 1]
-            if errors.size:
-                print(f"  {TYPE_NAMES[t]} error at lock in acquisition steps: median "
-                      f"{np.median(errors):.1f}, worst {errors.max():.1f} over {errors.size} lock events",
-                      file=out)
+        miss |= bool(spurs.max() > result.get("limit", -66.0))
+        line(f"  spurs after the run, 16,384-point FFT, dBc: image worst {spurs[:, 0].max():.1f} "
+             f"median {np.median(spurs[:, 0]):.1f}, offset worst {spurs[:, 1].max():.1f} "
+             f"median {np.median(spurs[:, 1]):.1f}")
+        line(f"  image per seed: {' '.join(f'{v:.1f}' for v in spurs[:, 0])}")
+    else:
+        missing.append("spurs")
+
+    quiet_from = sim.quiet_from
+    drops = [(s, c) for s, c in sim.drop_samples if s > quiet_from]
+    runaways = int(sim.estimator.runaways.sum())
+    line(f"  drops after lock {len(sim.drop_samples)}, after 2^{math.log2(quiet_from):.0f} samples "
+         f"{len(drops)}; runaways {runaways} ({sim.late_runaways} after 2^21 samples)")
+    for kind in range(sim.types):
+        sigma, rate, blocks = false_drop_rate(sim, kind)
+        if math.isnan(rate):
+            missing.append(f"{TYPE_NAMES[kind]} false-drop rate")
+        line(f"  {TYPE_NAMES[kind]:7s} change blocks at the tracking exponent {blocks}, "
+             f"net sd {sigma:.1f} steps, E/sd {sim.config.change_bound / sigma:.2f}, "
+             f"estimated false drops per hour {rate:.3g}")
+
+    if branch is not None:
+        sub = result["step_sub"]
+        line(f"  step change after 2^{math.log2(result['step_at']):.0f} samples on sub-converter {sub}: "
+             f"re-convergence to twice the settled residual, samples (ms)")
+        for kind, column in ((GAIN, 4 + sub), (SKEW, 8 + sub)):
+            if kind >= sim.types:
+                continue
+            residual = settled_residual(sim, kind)
+            times = recovery_times(branch, column, 2.0 * residual)
+            done = times >= 0
+            median, worst = quantiles(times[done])
+            text = (f"median {median:.0f} ({median / SAMPLE_RATE * 1e3:.1f}), "
+                    f"worst {worst:.0f} ({worst / SAMPLE_RATE * 1e3:.1f})" if done.all() else
+                    f"{int((~done).sum())} of {seeds} seeds not back by the end of the run")
+            if not done.all() or math.isnan(residual):
+                missing.append(f"{TYPE_NAMES[kind]} re-convergence")
+            line(f"  {TYPE_NAMES[kind]:7s} settled residual {residual:.3g} {UNIT_NAMES[kind]}, {text}")
+        line(f"  drops in the step run after the step {sum(1 for s, c in branch.drop_samples if s > result['step_at'])}")
+
+    if missing:
+        line(f"  NOT COMPUTED: {', '.join(missing)}")
+        return 2
+    return 1 if miss else 0
 
 
-def package_defaults():
-    """Reset values of the loop words in rtl/elb_pkg.sv, as LoopConfig arguments."""
-    package = (Path(__file__).resolve().parents[2] / "rtl" / "elb_pkg.sv").read_text()
-    words = {}
-    for name in ("LOOP_ACQ_RESET", "LOOP_TRACK_RESET", "LOCK_CFG_RESET", "RUNAWAY_CFG_RESET"):
-        match = re.search(name + r"\s*=\s*32'h([0-9A-Fa-f_]+)", package)
-        if match:
-            words[name] = int(match.group(1).replace("_", ""), 16)
-    if len(words) < 3:
-        raise SystemExit("loop_model: cannot read the loop reset values from rtl/elb_pkg.sv")
-    acq, track, lock = words["LOOP_ACQ_RESET"], words["LOOP_TRACK_RESET"], words["LOCK_CFG_RESET"]
-    return {"acq": tuple((acq >> (8 * t)) & 0x1F for t in range(3)),
-            "track": tuple((track >> (8 * t)) & 0x1F for t in range(3)),
-            "n_lock": lock & 0xFF, "bound": (lock >> 8) & 0xFF, "drop": (lock >> 16) & 0xFF,
-            "alternation": (lock >> 24) & 0xFF, "runaway": words.get("RUNAWAY_CFG_RESET", 8) & 0xFF}
+def parse_triple(low, high):
+    def parse(text):
+        values = tuple(int(word) for word in text.split("/"))
+        if len(values) != 3 or any(v < low or v > high for v in values):
+            raise argparse.ArgumentTypeError(f"three values {low}..{high} as offset/gain/skew")
+        return values
+    return parse
 
 
-def parse_exponents(text):
+def parse_pair(text):
     values = tuple(int(word) for word in text.split("/"))
-    if len(values) != 3 or any(v < 12 or v > 20 for v in values):
-        raise argparse.ArgumentTypeError("three exponents 12..20 as offset/gain/skew")
+    if len(values) != 2 or any(v < 0 or v > 65535 for v in values):
+        raise argparse.ArgumentTypeError("two dead bands 0..65535 as gain/skew")
     return values
+
+
+def parse_count(text):
+    return int(eval(text, {"__builtins__": {}}))
 
 
 def main():
@@ -506,19 +760,27 @@ def main():
     parser.add_argument("--seeds", type=int, default=8, help="seeds per variant")
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--variant", choices=("gos", "go", "both"), default="both")
-    parser.add_argument("--samples", type=lambda s: int(eval(s, {"__builtins__": {}})),
-                        default=1 << 26, help="samples to run, for example 2**26")
-    defaults = package_defaults()
-    parser.add_argument("--acq", type=parse_exponents, default=defaults["acq"],
-                        help="offset/gain/skew acquisition exponents (default: package reset value)")
-    parser.add_argument("--track", type=parse_exponents, default=defaults["track"])
-    parser.add_argument("--n-lock", type=int, default=defaults["n_lock"])
-    parser.add_argument("--bound", type=int, default=defaults["bound"])
-    parser.add_argument("--drop", type=int, default=defaults["drop"])
-    parser.add_argument("--alternation", type=int, default=defaults["alternation"])
-    parser.add_argument("--runaway", type=int, default=defaults["runaway"])
-    parser.add_argument("--gear-blocks", type=int, default=1,
-                        help="passing blocks in a row per gear step (1 as specified; others are an experiment)")
+    parser.add_argument("--samples", type=parse_count, default=1 << 26,
+                        help="samples to run, for example 2**28")
+    defaults = LoopConfig()
+    parser.add_argument("--acq", type=parse_triple(12, 20), default=tuple(defaults.acq),
+                        help="offset/gain/skew acquisition exponents")
+    parser.add_argument("--track", type=parse_triple(12, 20), default=tuple(defaults.track))
+    parser.add_argument("--dwell", type=parse_triple(1, 1023), default=tuple(defaults.dwell),
+                        help="offset/gain/skew dwell D")
+    parser.add_argument("--n-lock", type=int, default=defaults.n_lock)
+    parser.add_argument("--bound", type=int, default=defaults.bound)
+    parser.add_argument("--alternation", type=int, default=defaults.alternation)
+    parser.add_argument("--runaway", type=int, default=defaults.runaway)
+    parser.add_argument("--change-length", type=int, default=defaults.change_length)
+    parser.add_argument("--change-bound", type=int, default=defaults.change_bound)
+    parser.add_argument("--deadband", type=parse_pair, default=tuple(defaults.deadband),
+                        help="gain/skew centring dead bands, raw units")
+    parser.add_argument("--step-at", type=parse_count, default=0,
+                        help="sample of the step change (0: none), for example 2**27")
+    parser.add_argument("--step-sub", type=int, default=2, choices=range(SUBADCS))
+    parser.add_argument("--step-gain", type=float, default=0.005)
+    parser.add_argument("--step-skew", type=float, default=0.003, help="fraction of the period")
     parser.add_argument("--tones", type=int, default=16)
     parser.add_argument("--noise", type=float, default=0.5, help="noise in LSB rms")
     parser.add_argument("--gain", type=float, default=0.03, help="gain mismatch corner")
@@ -526,14 +788,12 @@ def main():
     parser.add_argument("--skew", type=float, default=0.01, help="skew mismatch corner, Ts")
     parser.add_argument("--uniform", action="store_true",
                         help="mismatch drawn uniformly inside the corners instead of at them")
-    parser.add_argument("--no-spurs", action="store_true")
-    parser.add_argument("--lock-errors", action="store_true",
-                        help="report the error of every lock event against the centred ideal")
     parser.add_argument("--spur-limit", type=float, default=-66.0)
     args = parser.parse_args()
 
-    config = LoopConfig(args.acq, args.track, args.n_lock, args.bound, args.drop,
-                        args.alternation, args.runaway, gear_blocks=args.gear_blocks)
+    config = LoopConfig(args.acq, args.track, args.dwell, args.n_lock, args.bound,
+                        args.alternation, args.runaway, args.change_length, args.change_bound,
+                        args.deadband)
     print(f"loop_model: {config.describe()}")
     seeds = list(range(args.first_seed, args.first_seed + args.seeds))
     variants = ("gos", "go") if args.variant == "both" else (args.variant,)
@@ -542,16 +802,14 @@ def main():
     status = 0
     for variant in variants:
         start = time.time()
-        result = run(variant, seeds, config, args.samples, tones=args.tones, noise=args.noise,
-                     mismatch=mismatch, spur_beats=variant == "gos" and not args.no_spurs,
-                     track_errors=args.lock_errors)
-        print_report(result, config, args.samples)
+        result = run(variant, seeds, config, args.samples, step_at=args.step_at,
+                     step_sub=args.step_sub, step_gain=args.step_gain, step_skew=args.step_skew,
+                     tones=args.tones, noise=args.noise, mismatch=mismatch)
+        result["limit"] = args.spur_limit
+        if not args.step_at:
+            print("  no step change run (--step-at 0)")
+        status = max(status, print_report(result))
         print(f"  {time.time() - start:.0f} s")
-        times = result["first_lock"]
-        if ((times < 0) | (times > SAMPLES_2_21)).any():
-            status = 1
-        if variant == "gos" and "spurs" in result and result["spurs"].max() > args.spur_limit:
-            status = 1
     return status
 
 
