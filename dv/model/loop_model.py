@@ -85,9 +85,9 @@ def differentiator_taps():
 class LoopConfig:
     """Loop words; the defaults here are the reset values the model run chose."""
 
-    def __init__(self, acq=(12, 12, 12), track=(20, 20, 20), dwell=(64, 200, 64), n_lock=32,
+    def __init__(self, acq=(12, 12, 13), track=(20, 20, 20), dwell=(16, 256, 512), n_lock=16,
                  bound=4, alternation=16, runaway=8, change_length=1024, change_bound=176,
-                 deadband=(1024, 1024)):
+                 deadband=(2048, 2048)):
         self.acq = np.array(acq, dtype=np.int64)
         self.track = np.array(track, dtype=np.int64)
         self.dwell = np.array(dwell, dtype=np.int64)
@@ -191,16 +191,19 @@ class Converter:
             return
         n = np.arange(length)
         instant = n[None, :] + self.skew[:, n % SUBADCS]
-        self.rotation = np.exp(2j * np.pi * self.tone_freq[:, :, None] * instant[:, None, :])
+        rotation = np.exp(2j * np.pi * self.tone_freq[:, :, None] * instant[:, None, :])
+        self.rotation_real = np.ascontiguousarray(rotation.real)
+        self.rotation_imag = np.ascontiguousarray(rotation.imag)
         self.length = length
 
     def analog(self, first_sample, length):
         self._tables(length)
         start = np.exp(1j * (2.0 * np.pi * np.mod(self.tone_freq * first_sample[:, None], 1.0)
                              + self.phases))
-        wave = self.amplitude * np.einsum("st,stn->sn", start, self.rotation).imag
+        wave = (np.matmul(start.real[:, None, :], self.rotation_imag)
+                + np.matmul(start.imag[:, None, :], self.rotation_real))[:, 0, :]
         sub = np.arange(length) % SUBADCS
-        return wave * (1.0 + self.gain[:, sub]) + self.offset[:, sub]
+        return self.amplitude * wave * (1.0 + self.gain[:, sub]) + self.offset[:, sub]
 
     def samples(self, first_beat, beats):
         """Codes and over-range flags of beats first_beat .. first_beat+beats-1, per seed."""
@@ -260,9 +263,16 @@ class Datapath:
         v = (code * np.tile(gain_dp, reps) - np.tile(offset, reps) * 64 + 1024) >> 11
         if not self.gos:
             return np.clip(v[:, first:first + count], -32768, 32767)
-        total = np.zeros((code.shape[0], count), dtype=np.int64)
-        for m, tap in enumerate(self.taps, 1):
-            total += tap * (v[:, first + m:first + m + count] - v[:, first - m:first - m + count])
+
+        # The tap sums stay far below 2^53, so the correlation in floating point is exact
+        half = self.half
+        kernel = np.zeros(2 * half + 1)
+        kernel[half + 1:] = self.taps
+        kernel[:half] = -self.taps[::-1]
+        total = np.empty((code.shape[0], count), dtype=np.int64)
+        source = v[:, first - half:first + count + half].astype(np.float64)
+        for row in range(code.shape[0]):
+            total[row] = np.rint(np.correlate(source[row], kernel, "valid"))
         d = (total + (1 << (self.shift - 1))) >> self.shift
         skew_dp = (coef[:, 8:12] + 8) >> 4
         c = (np.tile(skew_dp, reps)[:, first:first + count] * d + (1 << 15)) >> 16
@@ -276,6 +286,25 @@ def window_sums(y, beat_over):
     one after it.
     """
     seeds = y.shape[0]
+    gap = np.abs(np.diff(y[:, :WINDOW_BEATS * LANES + 1], axis=1))
+    if not beat_over.any():
+        # Every beat counts, so the sums reduce per sub-converter column
+        samples = y[:, :WINDOW_BEATS * LANES].reshape(seeds, -1, SUBADCS)
+        offset_sum = np.sign(samples).sum(axis=1)
+        magnitude = np.abs(samples)
+        gain_sum = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=1)
+        column = gap.reshape(seeds, -1, SUBADCS).sum(axis=1)
+        skew_sum = column[:, 0:3] - column[:, 1:4]
+    else:
+        offset_sum, gain_sum, skew_sum = gated_sums(y, gap, beat_over)
+    limit = 1 << (SKEW_SUM_BITS - 1)
+    if (skew_sum >= limit).any() or (skew_sum < -limit).any():
+        raise SystemExit("loop_model: skew window sum outside its 28 bits")
+    return offset_sum, gain_sum, skew_sum
+
+
+def gated_sums(y, gap, beat_over):
+    seeds = y.shape[0]
     counted = ~beat_over[:, 1:-1]
     skew_counted = counted & ~beat_over[:, :-2] & ~beat_over[:, 2:]
     samples = y[:, :WINDOW_BEATS * LANES].reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
@@ -285,7 +314,6 @@ def window_sums(y, beat_over):
     gain = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=2)
 
     # The boundary term of sub-converter 3 in group 3 reaches into the next beat
-    gap = np.abs(np.diff(y[:, :WINDOW_BEATS * LANES + 1], axis=1))
     gap = gap.reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
     terms = gap[..., 0:3] - gap[..., 1:4]
     terms[:, :, GROUPS - 1, 2] *= ~beat_over[:, 2:]
@@ -294,9 +322,6 @@ def window_sums(y, beat_over):
     offset_sum = (offset * counted[..., None]).sum(axis=1)
     gain_sum = (gain * counted[..., None]).sum(axis=1)
     skew_sum = (skew * skew_counted[..., None]).sum(axis=1)
-    limit = 1 << (SKEW_SUM_BITS - 1)
-    if (skew_sum >= limit).any() or (skew_sum < -limit).any():
-        raise SystemExit("loop_model: skew window sum outside its 28 bits")
     return offset_sum, gain_sum, skew_sum
 
 
@@ -576,27 +601,42 @@ def frozen_spurs(converter, datapath, coef, position):
 
 def run(variant, seeds, config, samples, step_at=0, step_sub=2, step_gain=0.005,
         step_skew=0.003, spurs=True, **converter_args):
-    """Loops to the sample count; with step_at, a copy takes a step change at that sample."""
+    """Loops to the sample count; with step_at, a copy takes a step change at that sample.
+
+    The copy runs only until every seed is back within twice the settled residual, in
+    chunks, or to the end of the run.
+    """
     sim = Simulation(variant, seeds, config, **converter_args)
-    branch = None
+    result = {"sim": sim, "samples": samples, "step_at": step_at, "step_sub": step_sub}
     if step_at:
         sim.trace_from = step_at - step_at // 4
         sim.advance(step_at)
+        sim.trace_from = None
+        sim.quiet_from = step_at
         branch = copy.deepcopy(sim)
         branch.gear_stats = False
         branch.trace = []
         branch.trace_from = 0
         branch.step_start = branch.sample()
         branch.step_change(step_sub, step_gain, step_skew)
-        sim.trace_from = None
-        sim.quiet_from = step_at
+        watched = [(kind, base + step_sub) for kind, base in ((GAIN, 4), (SKEW, 8))
+                   if kind < sim.types]
+        residual = {kind: settled_residual(sim, kind) for kind, _ in watched}
+        reached = step_at
+        while reached < samples:
+            reached = min(samples, reached + (1 << 22))
+            branch.advance(reached)
+            times = {kind: recovery_times(branch, column, 2.0 * residual[kind])
+                     for kind, column in watched}
+            if all((t >= 0).all() for t in times.values()):
+                break
+        result["recovery"] = {kind: (residual[kind], times[kind]) for kind, _ in watched}
+        result["step_drops"] = len(branch.drop_samples) - len(sim.drop_samples)
+        result["step_samples"] = reached - step_at
+        del branch
     else:
         sim.quiet_from = samples // 2
     sim.advance(samples)
-    if branch is not None:
-        branch.advance(samples)
-    result = {"sim": sim, "branch": branch, "samples": samples, "step_at": step_at,
-              "step_sub": step_sub}
     if spurs:
         result["spurs"] = sim.spurs()
     return result
@@ -644,7 +684,6 @@ def quantiles(values):
 def print_report(result, out=sys.stdout):
     """Prints the variant's table; returns 2 when a promised figure is missing, 1 on a miss."""
     sim = result["sim"]
-    branch = result["branch"]
     samples = result["samples"]
     seeds = len(sim.seeds)
     missing = []
@@ -710,24 +749,22 @@ def print_report(result, out=sys.stdout):
              f"net sd {sigma:.1f} steps, E/sd {sim.config.change_bound / sigma:.2f}, "
              f"estimated false drops per hour {rate:.3g}")
 
-    if branch is not None:
+    if "recovery" in result:
         sub = result["step_sub"]
-        line(f"  step change after 2^{math.log2(result['step_at']):.0f} samples on sub-converter {sub}: "
-             f"re-convergence to twice the settled residual, samples (ms)")
-        for kind, column in ((GAIN, 4 + sub), (SKEW, 8 + sub)):
-            if kind >= sim.types:
-                continue
-            residual = settled_residual(sim, kind)
-            times = recovery_times(branch, column, 2.0 * residual)
+        line(f"  step change after 2^{math.log2(result['step_at']):.0f} samples on sub-converter {sub}, "
+             f"time until back within twice the settled residual, samples (ms)")
+        for kind, (residual, times) in result["recovery"].items():
             done = times >= 0
             median, worst = quantiles(times[done])
             text = (f"median {median:.0f} ({median / SAMPLE_RATE * 1e3:.1f}), "
                     f"worst {worst:.0f} ({worst / SAMPLE_RATE * 1e3:.1f})" if done.all() else
-                    f"{int((~done).sum())} of {seeds} seeds not back by the end of the run")
+                    f"{int((~done).sum())} of {seeds} seeds not back after "
+                    f"{result['step_samples']} samples")
             if not done.all() or math.isnan(residual):
                 missing.append(f"{TYPE_NAMES[kind]} re-convergence")
             line(f"  {TYPE_NAMES[kind]:7s} settled residual {residual:.3g} {UNIT_NAMES[kind]}, {text}")
-        line(f"  drops in the step run after the step {sum(1 for s, c in branch.drop_samples if s > result['step_at'])}")
+        line(f"  drops in the step run, {result['step_samples']} samples after the step: "
+             f"{result['step_drops']}")
 
     if missing:
         line(f"  NOT COMPUTED: {', '.join(missing)}")
