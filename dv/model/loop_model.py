@@ -447,8 +447,7 @@ class Estimator:
                                          CLAMP_HIGH[part])
 
         return {"locking": locking, "drop": drop, "snapshots": snapshot.sum(axis=1),
-                "change_end": change_end, "change_net": change_net, "top": top,
-                "moving": normal}
+                "change_end": change_end, "change_net": change_net, "moving": normal}
 
     def type_locked(self):
         decided = self.locked | ~DECISION
@@ -498,7 +497,7 @@ class Simulation:
         self.gear_square = np.zeros((3, MAX_GEAR + 2))
         self.gear_windows = np.zeros((3, MAX_GEAR + 2))
         self.gear_stats = True
-        # Change blocks at the tracking exponent and decision steps, from quiet_from on
+        # Change blocks that ended and decision steps, from quiet_from on
         self.quiet_from = None
         self.change_nets = [[] for _ in range(3)]
         self.quiet_steps = np.zeros(3)
@@ -559,9 +558,9 @@ class Simulation:
 
         if self.quiet_from is not None:
             quiet = running & (close > self.quiet_from)
-            at_top = events["change_end"] & events["top"] & quiet[:, None]
+            ended = events["change_end"] & quiet[:, None]
             for kind in range(3):
-                mask = at_top & (COEF_TYPE == kind)
+                mask = ended & (COEF_TYPE == kind)
                 self.change_nets[kind].extend(events["change_net"][mask].tolist())
                 self.quiet_steps[kind] += (events["moving"] & quiet[:, None]
                                            & (COEF_TYPE == kind)).sum()
@@ -745,7 +744,7 @@ def print_report(result, out=sys.stdout):
         sigma, rate, blocks = false_drop_rate(sim, kind)
         if math.isnan(rate):
             missing.append(f"{TYPE_NAMES[kind]} false-drop rate")
-        line(f"  {TYPE_NAMES[kind]:7s} change blocks at the tracking exponent {blocks}, "
+        line(f"  {TYPE_NAMES[kind]:7s} change blocks after 2^{math.log2(quiet_from):.0f} samples {blocks}, "
              f"net sd {sigma:.1f} steps, E/sd {sim.config.change_bound / sigma:.2f}, "
              f"estimated false drops per hour {rate:.3g}")
 
