@@ -233,6 +233,74 @@ changing, and a window that mixed them would vote partly on stale
 coefficients. With GOS this costs about 35 beats after every 256, which the
 loop model takes into account.
 
+Loop settings
+~~~~~~~~~~~~~
+
+The reset values of the loop words come from the NumPy loop model
+(``dv/model/loop_model.py``, ``make loop-model``), which runs the estimator
+rules at beat level on the test multitone of the requirements (16 tones from
+0.05 to 0.45 fs at -6 dBFS composite peak, 0.5 LSB of noise) at the worst
+mismatch corners with mixed signs, eight seeds at a time. The table is its
+run at the reset values, 2^28 samples per seed, with a step of +0.5% gain and
++0.3% Ts of skew on sub-converter 2 after 2^27 samples in a copy of each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, median and worst of 8 seeds
+     - GOS
+     - GO
+   * - first lock, samples (limit 2^21 = 2,097,152)
+     - offset 602,720 and 616,336, gain 1,096,568 and 1,433,440, skew
+       819,512 and 1,262,576
+     - offset 575,672 and 591,184, gain 1,081,800 and 1,303,088
+   * - error at lock
+     - offset 1.3 and 4.4 LSB, gain 1.4% and 3.2%, skew 0.73% and 1.7% Ts
+     - offset 1.4 and 4.4 LSB, gain 1.4% and 3.4%
+   * - rms error at gear 0, 3 and the last gear reached
+     - gain 1.15%, 0.11%, 0.024% (gear 7), skew 0.62%, 0.098%, 0.025% Ts
+       (gear 6)
+     - gain 1.21%, 0.12%, 0.021% (gear 7)
+   * - error after 2^28 samples
+     - offset 0.03 and 0.14 LSB, gain 140 and 553 ppm, skew 73 and 466 ppm
+       Ts
+     - offset 0.02 and 0.07 LSB, gain 126 and 716 ppm
+   * - image spur after 2^28 samples (target -66 dBc in GOS)
+     - -64.8 and -59.4 dBc, missed
+     - -70.4 and -65.4 dBc
+   * - offset spur after 2^28 samples
+     - -71.6 and -69.1 dBc
+     - -78.8 and -75.6 dBc
+   * - drops after 2^27 samples, runaways
+     - 0, 0
+     - 0, 0
+   * - re-convergence after the step change
+     - gain: 6 of 8 seeds not back within twice the settled residual 2^27
+       samples after the step. Skew: 1 of 8 not back
+     - gain: 8 of 8 not back
+   * - false drops per hour at the tracking gear
+     - offset 1.8e-5 (net movement spread 25.6 steps against E = 176).
+       Gain and skew not computed, because they had not reached the top
+       gear
+     - offset 1.7e-16
+
+We chose the dwells on short runs. D = 16/160/320 gave a worst image spur of
+-54.5 dBc on 4 seeds and D = 16/256/1023 -63.8 dBc on 2 seeds, against -60.7
+dBc for the same two seeds at the reset values. An acquisition exponent of 12
+for skew ran away once in 8 seeds, and 13 never did in 16. A lock block of 32
+locked the gain within 2^21 samples on only 3 of 8 seeds, and 16 on all.
+
+The model points at three limits of the rules, which are listed as known
+issues. The change block cannot see a 0.5% gain step: at that error the gain
+vote's bias gives a net movement of about 82 against a spread of 32 over
+1,024 steps, under E = 176, so the loop follows at its tracking step with a
+time constant of about 1.5e8 samples. The skew set has a slow mode because
+s_0 takes no decision: when s_1 to s_3 move together against s_0, only the
+decisions of sub-converters 1 and 3 pull them back, with slopes of 36 and 17
+against 58 for one coefficient alone, and this mode sets the worst GOS seeds.
+Finally, a common gain error pushes the skew decisions (a slope of -27 on
+s_1 for 2^-10 of gain), which is why skew acquires at 2^-13.
+
 Health monitor
 --------------
 

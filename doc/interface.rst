@@ -1077,12 +1077,18 @@ of each coefficient, and ``LOOP_SUMMARY`` and the status word the lock of
 each type. Disabling a loop type returns its coefficients' states to reset
 but keeps the coefficients.
 
-Lock says that a coefficient's steps no longer go one way, which happens
-within about one step of the equilibrium of its acquisition gear. The error
-that remains is removed by the gears after lock (see the loop model's table
-in the design notes). A real change of the mismatch makes the steps go one
-way again, so the change block drops a gear after C steps and keeps dropping
-until the step is large enough to follow.
+Lock says only that a coefficient's steps no longer go one way, which happens
+in the noise band of its acquisition step. With the reset values and the
+test multitone of the requirements, a coefficient can lock with up to about
+3% of gain error, 1.7% of Ts of skew error or 4.4 LSB of offset error left.
+The gears after lock remove most of it: after 2^28 samples the remaining
+error is about 0.014% of gain, 0.007% of Ts of skew and 0.03 LSB of offset
+(median of 8 seeds). A real change of the mismatch makes the steps go one
+way again, and the change block drops a gear when its net movement passes E.
+At the reset values this needs about 1.1% of gain error, so a smaller change
+is followed at the step in use, which is slow at the top gears. The design
+notes give the loop model's figures, including the re-convergence after a
+step change.
 
 Health monitor
 --------------
