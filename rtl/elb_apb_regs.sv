@@ -132,6 +132,7 @@ module elb_apb_regs
   localparam word_addr_t WORD_MON_STUCK23 = word_of(REG_MON_STUCK23);
   localparam word_addr_t WORD_MON_MISSING = word_of(REG_MON_MISSING);
   localparam word_addr_t WORD_LOOP_STATE0 = word_of(REG_LOOP_STATE0);
+  localparam word_addr_t WORD_LOOP_GEAR0 = word_of(REG_LOOP_GEAR0);
   localparam int unsigned LOOP_STATES = (VARIANT == VARIANT_GOS) ? COEFS : COEFS - SUBADCS;
 
   logic                                run;
@@ -204,8 +205,10 @@ module elb_apb_regs
         read_only    = 1'b1;
       end
       default: begin
-        if (word_addr >= WORD_LOOP_STATE0 && word_addr < WORD_LOOP_STATE0 + word_addr_t'(LOOP_STATES))
-        begin
+        if ((word_addr >= WORD_LOOP_STATE0
+             && word_addr < WORD_LOOP_STATE0 + word_addr_t'(LOOP_STATES))
+            || (word_addr >= WORD_LOOP_GEAR0
+             && word_addr < WORD_LOOP_GEAR0 + word_addr_t'(LOOP_STATES))) begin
           conv_reg_hit = 1'b1;
           read_only    = 1'b1;
         end
@@ -391,6 +394,7 @@ module elb_apb_regs
     alarm_set[ALARM_MISSING]    = mailbox_event[EVENT_MISSING];
     alarm_set[ALARM_RUNAWAY]    = mailbox_event[EVENT_RUNAWAY];
     alarm_set[ALARM_TMR]        = mailbox_event[EVENT_TMR];
+    alarm_set[ALARM_DROP]       = mailbox_event[EVENT_DROP];
   end
 
   // Alarm and mask bits under their byte strobes

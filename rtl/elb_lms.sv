@@ -19,14 +19,17 @@ module elb_lms
     input  logic                                              store_lms_grant,
     input  logic                                              store_write_valid,
     input  logic         [STORE_ADDR_W-1:0]                   store_write_index,
+    input  logic         [             1:0]                   store_write_source,
     output coef_status_t [       COEFS-1:0]                   lms_coef_status,
+    output coef_gear_t   [       COEFS-1:0]                   lms_coef_gear,
     output logic         [  LOOP_TYPES-1:0]                   lms_loop_lock,
-    output logic                                              lms_runaway_event
+    output logic                                              lms_runaway_event,
+    output logic                                              lms_drop_event
 );
 
   localparam int unsigned USED_TYPES = (VARIANT == VARIANT_GOS) ? LOOP_TYPES : LOOP_SKEW;
   localparam logic [LOOP_TYPES-1:0] USED_TYPE_MASK = LOOP_TYPES'((1 << USED_TYPES) - 1);
-  localparam int unsigned TYPE_FIELD_W = 8;
+  localparam int unsigned DWELL_FIELD_W = 10;
 
   logic      [  LOOP_TYPES-1:0]                   cfg_enable;
   logic      [  LOOP_TYPES-1:0]                   cfg_hold;
@@ -34,7 +37,11 @@ module elb_lms
   logic      [  LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_track;
   logic      [LOCK_COUNT_W-1:0]                   cfg_block_steps;
   logic      [LOCK_COUNT_W-1:0]                   cfg_balance;
-  logic      [LOCK_COUNT_W-1:0]                   cfg_drop;
+  logic      [  LOOP_TYPES-1:0][ DWELL_CFG_W-1:0] cfg_dwell;
+  logic      [CHANGE_COUNT_W-1:0]                 cfg_change_length;
+  logic      [CHANGE_COUNT_W-1:0]                 cfg_change_bound;
+  logic      [CENTRE_BAND_W-1:0]                  cfg_gain_band;
+  logic      [CENTRE_BAND_W-1:0]                  cfg_skew_band;
   logic      [LOCK_COUNT_W-1:0]                   cfg_alternations;
   logic      [LOCK_COUNT_W-1:0]                   cfg_runaway;
   logic      [       COEFS-1:0][STORE_DATA_W-1:0] store_step_coef;
@@ -50,17 +57,26 @@ module elb_lms
                     & USED_TYPE_MASK;
   assign cfg_hold = store_lms_word[WORD_LOOP_CTRL][LOOP_CTRL_HOLD_LSB+:LOOP_TYPES] & USED_TYPE_MASK;
 
-  // Step exponents, one field per loop type
+  // Step exponents and dwells, one field per loop type
   for (genvar loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin : gen_exponent
-    assign cfg_acq[loop_type] = store_lms_word[WORD_LOOP_ACQ][loop_type*TYPE_FIELD_W+:EXPONENT_W];
+    assign cfg_acq[loop_type] =
+        store_lms_word[WORD_LOOP_ACQ][loop_type*LOOP_EXP_FIELD_W+:EXPONENT_W];
     assign cfg_track[loop_type] =
-        store_lms_word[WORD_LOOP_TRACK][loop_type*TYPE_FIELD_W+:EXPONENT_W];
+        store_lms_word[WORD_LOOP_TRACK][loop_type*LOOP_EXP_FIELD_W+:EXPONENT_W];
+    assign cfg_dwell[loop_type] =
+        store_lms_word[WORD_DWELL_CFG][loop_type*DWELL_FIELD_W+:DWELL_CFG_W];
   end
+
+  // Change detection and centring
+  assign cfg_change_length =
+      store_lms_word[WORD_CHANGE_CFG][CHANGE_CFG_LENGTH_LSB+:CHANGE_COUNT_W];
+  assign cfg_change_bound = store_lms_word[WORD_CHANGE_CFG][CHANGE_CFG_BOUND_LSB+:CHANGE_COUNT_W];
+  assign cfg_gain_band = store_lms_word[WORD_CENTRE_CFG][CENTRE_CFG_GAIN_LSB+:CENTRE_BAND_W];
+  assign cfg_skew_band = store_lms_word[WORD_CENTRE_CFG][CENTRE_CFG_SKEW_LSB+:CENTRE_BAND_W];
 
   // Lock and runaway limits
   assign cfg_block_steps = store_lms_word[WORD_LOCK_CFG][LOCK_CFG_STEPS_LSB+:LOCK_COUNT_W];
   assign cfg_balance = store_lms_word[WORD_LOCK_CFG][LOCK_CFG_BALANCE_LSB+:LOCK_COUNT_W];
-  assign cfg_drop = store_lms_word[WORD_LOCK_CFG][LOCK_CFG_DROP_LSB+:LOCK_COUNT_W];
   assign cfg_alternations = store_lms_word[WORD_LOCK_CFG][LOCK_CFG_ALT_LSB+:LOCK_COUNT_W];
   assign cfg_runaway = store_lms_word[WORD_RUNAWAY_CFG][LOCK_COUNT_W-1:0];
 
@@ -99,9 +115,13 @@ module elb_lms
       .store_step_snap   (store_step_snap),
       .cfg_acq           (cfg_acq),
       .cfg_track         (cfg_track),
+      .cfg_dwell         (cfg_dwell),
+      .cfg_change_length (cfg_change_length),
+      .cfg_change_bound  (cfg_change_bound),
+      .cfg_gain_band     (cfg_gain_band),
+      .cfg_skew_band     (cfg_skew_band),
       .cfg_block_steps   (cfg_block_steps),
       .cfg_balance       (cfg_balance),
-      .cfg_drop          (cfg_drop),
       .cfg_alternations  (cfg_alternations),
       .cfg_runaway       (cfg_runaway),
       .cfg_enable        (cfg_enable),
@@ -112,9 +132,12 @@ module elb_lms
       .store_step_grant  (store_lms_grant),
       .store_write_valid (store_write_valid),
       .store_write_index (store_write_index),
+      .store_write_source(store_write_source),
       .step_coef_status  (lms_coef_status),
+      .step_coef_gear    (lms_coef_gear),
       .step_loop_lock    (lms_loop_lock),
-      .step_runaway_event(lms_runaway_event)
+      .step_runaway_event(lms_runaway_event),
+      .step_drop_event   (lms_drop_event)
   );
 
 endmodule

@@ -1,63 +1,74 @@
 // Estimator step engine
 //
-// When windows close we walk one slot per coefficient of the closed loop types, offsets, then
-// gains, then skews. A slot reads the voted coefficient, adds or subtracts the step, clamps it
-// and asks for the store port in the same cycle, so no other write can land between the read
-// and the write. A granted step that makes a snapshot due takes a second cycle to copy the
-// voted coefficient into its snapshot word. A slot that loses the port to a write of another
-// word tries again on the next cycle, and one that loses it to a write of its own word ends.
+// When windows close we walk the slots of the closed loop types: the decision slots of offsets
+// 0..3, gains 1..3 and skews 1..3, each gain and skew group followed by four centring slots
+// that move the whole set by one common step. A slot reads the voted coefficient, adds or
+// subtracts its step, clamps and asks for the store port in the same cycle, so no other write
+// can land between the read and the write. A granted decision step that makes a snapshot due
+// takes a second cycle to copy the voted coefficient into its snapshot word. A slot that loses
+// the port to a write of another word tries again on the next cycle, and one that loses it to
+// a write of its own word ends.
 //
-// The slot is chosen by a registered one-hot select. Every voted coefficient is compared with
-// its range moved by its own step ahead of the slot mux, which then only picks the outcome.
+// The slot is a registered one-hot select. Every voted coefficient is compared with its range
+// moved by its own step ahead of the slot mux, which then only picks the outcome.
 module elb_lms_step
   import elb_pkg::*;
 #(
     parameter variant_e VARIANT = VARIANT_GOS
 ) (
-    input  logic                                              clk,
-    input  logic         [             2:0]                   rst_n,
-    input  logic         [  LOOP_TYPES-1:0]                   vote_step_close,
-    input  sum_sign_e    [   DECISIONS-1:0]                   vote_step_sign,
-    input  logic         [  LOOP_TYPES-1:0]                   vote_step_clear,
-    output logic                                              step_vote_done,
-    input  logic         [       COEFS-1:0][STORE_DATA_W-1:0] store_step_coef,
-    input  logic         [       COEFS-1:0][STORE_DATA_W-1:0] store_step_snap,
-    input  logic         [  LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_acq,
-    input  logic         [  LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_track,
-    input  logic         [LOCK_COUNT_W-1:0]                   cfg_block_steps,
-    input  logic         [LOCK_COUNT_W-1:0]                   cfg_balance,
-    input  logic         [LOCK_COUNT_W-1:0]                   cfg_drop,
-    input  logic         [LOCK_COUNT_W-1:0]                   cfg_alternations,
-    input  logic         [LOCK_COUNT_W-1:0]                   cfg_runaway,
-    input  logic         [  LOOP_TYPES-1:0]                   cfg_enable,
-    input  logic         [  LOOP_TYPES-1:0]                   cfg_hold,
-    output logic                                              step_store_valid,
-    output logic         [STORE_ADDR_W-1:0]                   step_store_index,
-    output logic         [STORE_DATA_W-1:0]                   step_store_data,
-    input  logic                                              store_step_grant,
-    input  logic                                              store_write_valid,
-    input  logic         [STORE_ADDR_W-1:0]                   store_write_index,
-    output coef_status_t [       COEFS-1:0]                   step_coef_status,
-    output logic         [  LOOP_TYPES-1:0]                   step_loop_lock,
-    output logic                                              step_runaway_event
+    input  logic                                                clk,
+    input  logic         [               2:0]                   rst_n,
+    input  logic         [    LOOP_TYPES-1:0]                   vote_step_close,
+    input  sum_sign_e    [     DECISIONS-1:0]                   vote_step_sign,
+    input  logic         [    LOOP_TYPES-1:0]                   vote_step_clear,
+    output logic                                                step_vote_done,
+    input  logic         [         COEFS-1:0][STORE_DATA_W-1:0] store_step_coef,
+    input  logic         [         COEFS-1:0][STORE_DATA_W-1:0] store_step_snap,
+    input  logic         [    LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_acq,
+    input  logic         [    LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_track,
+    input  logic         [    LOOP_TYPES-1:0][ DWELL_CFG_W-1:0] cfg_dwell,
+    input  logic         [CHANGE_COUNT_W-1:0]                   cfg_change_length,
+    input  logic         [CHANGE_COUNT_W-1:0]                   cfg_change_bound,
+    input  logic         [ CENTRE_BAND_W-1:0]                   cfg_gain_band,
+    input  logic         [ CENTRE_BAND_W-1:0]                   cfg_skew_band,
+    input  logic         [  LOCK_COUNT_W-1:0]                   cfg_block_steps,
+    input  logic         [  LOCK_COUNT_W-1:0]                   cfg_balance,
+    input  logic         [  LOCK_COUNT_W-1:0]                   cfg_alternations,
+    input  logic         [  LOCK_COUNT_W-1:0]                   cfg_runaway,
+    input  logic         [    LOOP_TYPES-1:0]                   cfg_enable,
+    input  logic         [    LOOP_TYPES-1:0]                   cfg_hold,
+    output logic                                                step_store_valid,
+    output logic         [  STORE_ADDR_W-1:0]                   step_store_index,
+    output logic         [  STORE_DATA_W-1:0]                   step_store_data,
+    input  logic                                                store_step_grant,
+    input  logic                                                store_write_valid,
+    input  logic         [  STORE_ADDR_W-1:0]                   store_write_index,
+    input  logic         [               1:0]                   store_write_source,
+    output coef_status_t [         COEFS-1:0]                   step_coef_status,
+    output coef_gear_t   [         COEFS-1:0]                   step_coef_gear,
+    output logic         [    LOOP_TYPES-1:0]                   step_loop_lock,
+    output logic                                                step_runaway_event,
+    output logic                                                step_drop_event
 );
 
-  localparam int unsigned USED_TYPES = (VARIANT == VARIANT_GOS) ? LOOP_TYPES : LOOP_SKEW;
-  localparam int unsigned USED_COEFS = USED_TYPES * SUBADCS;
+  localparam bit HAS_SKEW = VARIANT == VARIANT_GOS;
+  localparam int unsigned USED_TYPES = HAS_SKEW ? LOOP_TYPES : LOOP_SKEW;
   localparam logic [LOOP_TYPES-1:0] USED_TYPE_MASK = LOOP_TYPES'((1 << USED_TYPES) - 1);
 
   // Slot arithmetic holds every coefficient format with its sign and a carry
   localparam int unsigned VALUE_W = GAIN_W + 2;
   localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned SUB_W = $clog2(SUBADCS);
-  localparam int unsigned TYPE_W = $clog2(LOOP_TYPES);
-  localparam int unsigned COEF_W = $clog2(COEFS);
+  localparam int unsigned SHIFTS = 1 << SHIFT_W;
 
-  // Common-mode sums of the reference coefficients
-  localparam int unsigned GAIN_SUM_W = GAIN_W + SUB_W;
-  localparam int unsigned SKEW_SUM_W = SKEW_W + SUB_W;
-  localparam logic [GAIN_SUM_W-1:0] GAIN_SUM_CENTRE = GAIN_SUM_W'(GAIN_ONE) << SUB_W;
+  // Slots in sequence order
+  localparam int unsigned SLOT_OFFSET0 = 0;
+  localparam int unsigned SLOT_GAIN1 = SLOT_OFFSET0 + SUBADCS;
+  localparam int unsigned SLOT_GAIN_CENTRE0 = SLOT_GAIN1 + SUBADCS - 1;
+  localparam int unsigned SLOT_SKEW1 = SLOT_GAIN_CENTRE0 + SUBADCS;
+  localparam int unsigned SLOT_SKEW_CENTRE0 = SLOT_SKEW1 + SUBADCS - 1;
+  localparam int unsigned SLOTS = SLOT_SKEW_CENTRE0 + SUBADCS;
 
+  typedef logic [SLOTS-1:0] slots_t;
   typedef logic signed [VALUE_W-1:0] value_t;
 
   localparam value_t OFFSET_LOW = VALUE_W'(OFFSET_MIN);
@@ -66,11 +77,54 @@ module elb_lms_step
   localparam value_t GAIN_HIGH = VALUE_W'(GAIN_MAX);
   localparam value_t SKEW_LOW = VALUE_W'(SKEW_MIN);
   localparam value_t SKEW_HIGH = VALUE_W'(SKEW_MAX);
-  localparam logic [SUB_W-1:0] SUB_LAST = SUB_W'(SUBADCS - 1);
-  localparam int unsigned SHIFTS = 1 << SHIFT_W;
 
-  // Clamp bounds with the step folded in, per loop type and shift
-  typedef value_t [LOOP_TYPES-1:0][SHIFTS-1:0] bound_table_t;
+  // Coefficient, loop type and kind of each slot
+  function automatic int unsigned slot_coef(input int unsigned slot);
+    if (slot < SLOT_GAIN1) return COEF_OFFSET0 + slot - SLOT_OFFSET0;
+    else if (slot < SLOT_GAIN_CENTRE0) return COEF_GAIN0 + 1 + slot - SLOT_GAIN1;
+    else if (slot < SLOT_SKEW1) return COEF_GAIN0 + slot - SLOT_GAIN_CENTRE0;
+    else if (slot < SLOT_SKEW_CENTRE0) return COEF_SKEW0 + 1 + slot - SLOT_SKEW1;
+    return COEF_SKEW0 + slot - SLOT_SKEW_CENTRE0;
+  endfunction
+
+  function automatic logic slot_centring(input int unsigned slot);
+    return (slot >= SLOT_GAIN_CENTRE0 && slot < SLOT_SKEW1) || slot >= SLOT_SKEW_CENTRE0;
+  endfunction
+
+  function automatic slots_t type_slots(input int unsigned loop_type);
+    slots_t slots;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slots[slot] = slot_coef(slot) / SUBADCS == loop_type;
+    end
+    return slots;
+  endfunction
+
+  function automatic slots_t centring_slots();
+    slots_t slots;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slots[slot] = slot_centring(slot);
+    end
+    return slots;
+  endfunction
+
+  localparam slots_t CENTRING_SLOTS = centring_slots();
+  localparam slots_t OFFSET_SLOTS = type_slots(LOOP_OFFSET);
+  localparam slots_t GAIN_SLOTS = type_slots(LOOP_GAIN);
+  localparam slots_t SKEW_SLOTS = type_slots(LOOP_SKEW);
+
+  // Decision-driven coefficients: every offset, and the gains and skews but sub-converter 0
+  function automatic logic decision_driven(input int unsigned coef);
+    return coef / SUBADCS == LOOP_OFFSET || coef % SUBADCS != 0;
+  endfunction
+
+  // Decision slot of a decision-driven coefficient
+  function automatic int unsigned decision_slot(input int unsigned coef);
+    case (coef / SUBADCS)
+      LOOP_OFFSET: return SLOT_OFFSET0 + coef % SUBADCS;
+      LOOP_GAIN: return SLOT_GAIN1 + coef % SUBADCS - 1;
+      default: return SLOT_SKEW1 + coef % SUBADCS - 1;
+    endcase
+  endfunction
 
   function automatic value_t type_bound(input int unsigned loop_type, input logic high);
     case (loop_type)
@@ -79,6 +133,9 @@ module elb_lms_step
       default: return high ? SKEW_HIGH : SKEW_LOW;
     endcase
   endfunction
+
+  // Clamp bounds with the step folded in, per loop type and shift
+  typedef value_t [LOOP_TYPES-1:0][SHIFTS-1:0] bound_table_t;
 
   function automatic bound_table_t bound_table(input logic high, input logic up);
     bound_table_t table_value;
@@ -96,95 +153,109 @@ module elb_lms_step
   localparam bound_table_t DOWN_HIGH_BOUND = bound_table(1'b1, 1'b0);
   localparam bound_table_t DOWN_LOW_BOUND = bound_table(1'b0, 1'b0);
 
-  // Store words of each slot
-  typedef logic [COEFS-1:0][STORE_ADDR_W-1:0] index_table_t;
-
-  function automatic index_table_t index_table(input logic snapshot);
-    index_table_t table_value;
-    for (int unsigned coef = 0; coef < COEFS; coef++) begin
-      table_value[coef] = snapshot ? snap_index(coef) : coef_index(coef);
-    end
-    return table_value;
-  endfunction
-
-  localparam index_table_t COEF_INDEX = index_table(1'b0);
-  localparam index_table_t SNAP_INDEX = index_table(1'b1);
-
-  // Sequencer position
+  // Sequencer position: the slots still to run, the current one, and the snapshot cycle
   typedef struct packed {
-    logic [LOOP_TYPES-1:0] pending;
-    logic [SUB_W-1:0]      sub;
-    logic                  snap_phase;
-    logic [COEFS-1:0]      select;
+    slots_t pending;
+    slots_t select;
+    logic   snap_phase;
   } seq_t;
 
-  localparam seq_t SEQ_RESET = '{pending: '0, sub: '0, snap_phase: 1'b0, select: '0};
+  localparam seq_t SEQ_RESET = '{pending: '0, select: '0, snap_phase: 1'b0};
 
-  seq_t                                      seq_q;
-  seq_t                                      seq_d;
+  seq_t                                        seq_q;
+  seq_t                                        seq_d;
 
   // Slot position
-  logic      [  LOOP_TYPES-1:0]              close;
-  logic      [  LOOP_TYPES-1:0]              slot_types;
-  logic      [  LOOP_TYPES-1:0]              slot_type_onehot;
-  logic      [      TYPE_W-1:0]              slot_type;
-  logic      [      COEF_W-1:0]              slot_coef;
-  logic      [       COEFS-1:0]              slot_select;
-  logic      [  LOOP_TYPES-1:0]              slot_type_select;
-  logic                                      slot_active;
-  logic                                      slot_last;
-  logic      [       COEFS-1:0]              select_hold;
-  logic      [       COEFS-1:0]              select_next;
+  slots_t                                      close_slots;
+  slots_t                                      select_hold;
+  slots_t                                      select_next;
+  slots_t                                      pending_rest;
+  logic      [       COEFS-1:0]                coef_select;
+  logic      [       COEFS-1:0]                decision_select;
+  logic      [  LOOP_TYPES-1:0]                slot_type_select;
+  logic                                        slot_active;
+  logic                                        slot_centring_now;
+  logic                                        slot_last;
 
-  // Directions
-  sum_sign_e [       COEFS-1:0]              coef_dir;
-  sum_sign_e                                 gain_common_d;
-  sum_sign_e                                 skew_common_d;
-  sum_sign_e                                 gain_common_dir;
-  sum_sign_e                                 skew_common_dir;
-  sum_sign_e                                 slot_dir;
-  logic                                      slot_up;
-  logic                                      slot_zero;
-  logic                                      slot_idle;
+  // The entries of g_0, s_0 and the skews of GO are constants. The full states and the step and
+  // reset strobes are also read by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  sum_sign_e [       COEFS-1:0]                decision_dir;
+  logic      [       COEFS-1:0][SHIFT_W-1:0]   decision_shift;
+  coef_fsm_t [       COEFS-1:0]                coef_state;
+  logic      [       COEFS-1:0]                coef_step;
+  logic      [       COEFS-1:0]                coef_reset;
+  logic      [       COEFS-1:0]                coef_locked;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Directions and step sizes
+  sum_sign_e [       COEFS-1:0]                coef_dir;
+  logic      [       COEFS-1:0][SHIFT_W-1:0]   coef_shift;
+  sum_sign_e                                   gain_centre_dir;
+  sum_sign_e                                   skew_centre_dir;
+  logic      [     SHIFT_W-1:0]                gain_centre_shift;
+  logic      [     SHIFT_W-1:0]                skew_centre_shift;
+  logic      [     SUBADCS-1:1][EXPONENT_W-1:0] gain_exponent;
+  logic      [     SUBADCS-1:1][EXPONENT_W-1:0] skew_exponent;
+  sum_sign_e                                   slot_dir;
+  logic                                        slot_up;
+  logic                                        slot_zero;
+  logic                                        slot_idle;
+
+  // Loop states
+  logic      [       COEFS-1:0][EXPONENT_W-1:0] coef_exponent;
+  logic      [       COEFS-1:0]                coef_runaway_armed;
+  logic      [       COEFS-1:0]                coef_due_up;
+  logic      [       COEFS-1:0]                coef_due_down;
+  logic      [       COEFS-1:0]                coef_drop_up;
+  logic      [       COEFS-1:0]                coef_drop_down;
 
   // Slot arithmetic
-  value_t    [       COEFS-1:0]              snap_value;
-  logic      [       COEFS-1:0][SHIFT_W-1:0] coef_shift;
-  logic      [       COEFS-1:0]              coef_runaway_armed;
-  logic      [       COEFS-1:0]              coef_due_up;
-  logic      [       COEFS-1:0]              coef_due_down;
-  logic      [STORE_DATA_W-1:0]              slot_word;
-  value_t                                    slot_value;
-  value_t                                    slot_snap;
-  logic      [     SHIFT_W-1:0]              slot_shift;
-  logic      [     VALUE_W-1:0]              slot_step_mask;
-  value_t                                    slot_low;
-  value_t                                    slot_high;
-  logic      [       COEFS-1:0]              coef_high;
-  logic      [       COEFS-1:0]              coef_low;
-  logic      [       COEFS-1:0]              coef_clamped;
-  logic                                      slot_runaway_armed;
-  logic                                      slot_due_up;
-  logic                                      slot_due_down;
-  value_t                                    up_value;
-  value_t                                    down_value;
-  logic                                      slot_high_hit;
-  value_t                                    stepped_value;
-  value_t                                    clamp_value;
-  value_t                                    snap_result;
-  value_t                                    step_result;
-  logic                                      slot_clamped;
-  logic                                      slot_runaway;
-  logic                                      slot_snap_due;
+  value_t    [       COEFS-1:0]                snap_value;
+  logic      [STORE_DATA_W-1:0]                slot_word;
+  value_t                                      slot_value;
+  value_t                                      slot_snap;
+  logic      [     SHIFT_W-1:0]                slot_shift;
+  logic      [     VALUE_W-1:0]                slot_step_mask;
+  value_t                                      slot_low;
+  value_t                                      slot_high;
+  logic      [       COEFS-1:0]                coef_high;
+  logic      [       COEFS-1:0]                coef_low;
+  logic      [       COEFS-1:0]                coef_clamped;
+  logic                                        slot_runaway_armed;
+  logic                                        slot_due_up;
+  logic                                        slot_due_down;
+  logic                                        slot_drop_up;
+  logic                                        slot_drop_down;
+  value_t                                      up_value;
+  value_t                                      down_value;
+  logic                                        slot_high_hit;
+  value_t                                      stepped_value;
+  value_t                                      clamp_value;
+  value_t                                      snap_result;
+  value_t                                      step_result;
+  logic                                        slot_clamped;
+  logic                                        slot_runaway;
+  logic                                        slot_snap_due;
+  logic                                        slot_drop;
+  logic      [STORE_ADDR_W-1:0]                slot_coef_index;
+  logic      [STORE_ADDR_W-1:0]                slot_snap_index;
 
   // Port outcome
-  logic                                      slot_granted;
-  logic                                      slot_lost;
-  logic                                      slot_stepped;
-  logic                                      slot_end;
-  logic                                      snap_next;
-  logic      [       COEFS-1:0]              coef_locked;
-  logic                                      runaway_q;
+  logic                                        slot_granted;
+  logic                                        slot_lost;
+  logic                                        slot_stepped;
+  logic                                        slot_decided;
+  logic                                        slot_end;
+  logic                                        snap_next;
+
+  typedef struct packed {
+    logic runaway;
+    logic drop;
+  } step_events_t;
+
+  step_events_t                                events_d;
+  step_events_t                                events_q;
 
   function automatic sum_sign_e negate(input sum_sign_e sign);
     case (sign)
@@ -249,114 +320,113 @@ module elb_lms_step
     return value ^ (mask & {carries, 1'b1});
   endfunction
 
-  // One-hot select of the lowest pending type's coefficient at position sub
-  function automatic logic [COEFS-1:0] select_of(input logic [LOOP_TYPES-1:0] types,
-                                                 input logic [SUB_W-1:0] sub);
-    logic [LOOP_TYPES-1:0] lowest;
-    logic [COEFS-1:0] select;
-    lowest = types & (~types + LOOP_TYPES'(1));
-    for (int unsigned loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin
-      for (int unsigned position = 0; position < SUBADCS; position++) begin
-        select[loop_type*SUBADCS+position] = lowest[loop_type] && (sub == SUB_W'(position));
-      end
-    end
-    return select;
+  function automatic slots_t lowest(input slots_t slots);
+    return slots & (~slots + SLOTS'(1));
   endfunction
 
   // Slot position: a close is registered first, so the first slot runs in the cycle after it.
   // A close never arrives while a sequence runs.
-  assign close = vote_step_close & USED_TYPE_MASK;
-  assign slot_types = seq_q.pending;
-  assign slot_active = slot_types != '0;
-  assign slot_type_onehot = slot_types & (~slot_types + LOOP_TYPES'(1));
-
   always_comb begin
-    slot_type = '0;
-    for (int unsigned loop_type = LOOP_TYPES; loop_type > 0; loop_type--) begin
-      if (slot_types[loop_type-1]) begin
-        slot_type = TYPE_W'(loop_type - 1);
-      end
+    close_slots = '0;
+    if (vote_step_close[LOOP_OFFSET]) close_slots |= OFFSET_SLOTS;
+    if (vote_step_close[LOOP_GAIN]) close_slots |= GAIN_SLOTS;
+    if (HAS_SKEW && vote_step_close[LOOP_SKEW]) close_slots |= SKEW_SLOTS;
+  end
+
+  assign slot_active = seq_q.pending != '0;
+  assign pending_rest = seq_q.pending & ~seq_q.select;
+  assign slot_last = pending_rest == '0;
+  assign slot_centring_now = |(seq_q.select & CENTRING_SLOTS);
+
+  assign slot_type_select[LOOP_OFFSET] = |(seq_q.select & OFFSET_SLOTS);
+  assign slot_type_select[LOOP_GAIN] = |(seq_q.select & GAIN_SLOTS);
+  assign slot_type_select[LOOP_SKEW] = |(seq_q.select & SKEW_SLOTS);
+
+  // Every slot mux is a one-hot AND-OR straight from the select flops
+  always_comb begin
+    coef_select     = '0;
+    decision_select = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      coef_select[slot_coef(slot)] |= seq_q.select[slot];
+      if (!slot_centring(slot)) decision_select[slot_coef(slot)] |= seq_q.select[slot];
     end
   end
 
-  assign slot_coef   = {slot_type, seq_q.sub};
-  assign slot_last   = (slot_types == slot_type_onehot) && (seq_q.sub == SUB_LAST);
-
-  // The registered select equals select_of(seq_q.pending, seq_q.sub), so every slot mux is a
-  // one-hot AND-OR straight from flops.
-  assign slot_select = seq_q.select;
-
-  for (genvar loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin : gen_type_select
-    assign slot_type_select[loop_type] = |slot_select[loop_type*SUBADCS+:SUBADCS];
-  end
-
-  // Voted coefficients and snapshots in slot arithmetic form
+  // Voted snapshots in slot arithmetic form
   for (genvar coef = 0; coef < COEFS; coef++) begin : gen_value
     assign snap_value[coef] = value_t'(store_step_snap[coef][VALUE_W-1:0]);
   end
 
-  // Common mode of g_0 and s_0, moved against the summed deviation. The direction is registered
-  // and so comes from the words of the cycle before, because the sum of four words in front of
-  // the slot's adder and clamp does not fit one cycle.
-  always_comb begin
-    logic [GAIN_SUM_W-1:0] gain_sum;
-    gain_sum = '0;
-    for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
-      gain_sum += GAIN_SUM_W'(store_step_coef[COEF_GAIN0+sub][GAIN_W-1:0]);
-    end
-    if (gain_sum > GAIN_SUM_CENTRE) begin
-      gain_common_d = SUM_NEGATIVE;
-    end else if (gain_sum < GAIN_SUM_CENTRE) begin
-      gain_common_d = SUM_POSITIVE;
-    end else begin
-      gain_common_d = SUM_ZERO;
-    end
+  // Centring direction and common step, registered with the close
+  for (genvar sub = 1; sub < SUBADCS; sub++) begin : gen_centre_exponent
+    assign gain_exponent[sub] = coef_exponent[COEF_GAIN0+sub];
+    assign skew_exponent[sub] = coef_exponent[COEF_SKEW0+sub];
   end
 
-  if (VARIANT == VARIANT_GOS) begin : gen_skew_common
-    always_comb begin
-      logic signed [SKEW_SUM_W-1:0] skew_sum;
-      skew_sum = '0;
-      for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
-        skew_sum += SKEW_SUM_W'($signed(store_step_coef[COEF_SKEW0+sub][SKEW_W-1:0]));
-      end
-      if (skew_sum > 0) begin
-        skew_common_d = SUM_NEGATIVE;
-      end else if (skew_sum < 0) begin
-        skew_common_d = SUM_POSITIVE;
-      end else begin
-        skew_common_d = SUM_ZERO;
-      end
-    end
-  end else begin : gen_no_skew_common
-    assign skew_common_d = SUM_ZERO;
-  end
-
-  elb_tmr_reg #(
-      .WIDTH      (2 * $bits(sum_sign_e)),
-      .RESET_VALUE({SUM_ZERO, SUM_ZERO})
-  ) u_common_reg (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .enable(1'b1),
-      .d     ({gain_common_d, skew_common_d}),
-      .q     ({gain_common_dir, skew_common_dir})
+  elb_lms_centre #(
+      .VARIANT(VARIANT),
+      .SHIFT_W(SHIFT_W)
+  ) u_centre (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .vote_centre_close        (|(vote_step_close & USED_TYPE_MASK)),
+      .store_centre_gain        ({
+        gain_t'(store_step_coef[COEF_GAIN0+3][GAIN_W-1:0]),
+        gain_t'(store_step_coef[COEF_GAIN0+2][GAIN_W-1:0]),
+        gain_t'(store_step_coef[COEF_GAIN0+1][GAIN_W-1:0]),
+        gain_t'(store_step_coef[COEF_GAIN0][GAIN_W-1:0])
+      }),
+      .store_centre_skew        ({
+        skew_t'(store_step_coef[COEF_SKEW0+3][SKEW_W-1:0]),
+        skew_t'(store_step_coef[COEF_SKEW0+2][SKEW_W-1:0]),
+        skew_t'(store_step_coef[COEF_SKEW0+1][SKEW_W-1:0]),
+        skew_t'(store_step_coef[COEF_SKEW0][SKEW_W-1:0])
+      }),
+      .cfg_gain_band            (cfg_gain_band),
+      .cfg_skew_band            (cfg_skew_band),
+      .coef_centre_gain_exponent(gain_exponent),
+      .coef_centre_skew_exponent(skew_exponent),
+      .centre_step_gain_dir     (gain_centre_dir),
+      .centre_step_skew_dir     (skew_centre_dir),
+      .centre_step_gain_shift   (gain_centre_shift),
+      .centre_step_skew_shift   (skew_centre_shift)
   );
 
-  // Step direction of every coefficient
+  // Decision directions: a positive skew sum lowers s_k
   always_comb begin
-    coef_dir = {COEFS{SUM_ZERO}};
+    decision_dir = {COEFS{SUM_ZERO}};
     for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
-      coef_dir[COEF_OFFSET0+sub] = vote_step_sign[DECISION_OFFSET0+sub];
+      decision_dir[COEF_OFFSET0+sub] = vote_step_sign[DECISION_OFFSET0+sub];
     end
-    coef_dir[COEF_GAIN0] = gain_common_dir;
     for (int unsigned sub = 1; sub < SUBADCS; sub++) begin
-      coef_dir[COEF_GAIN0+sub] = vote_step_sign[DECISION_GAIN1+sub-1];
+      decision_dir[COEF_GAIN0+sub] = vote_step_sign[DECISION_GAIN1+sub-1];
+      if (HAS_SKEW) decision_dir[COEF_SKEW0+sub] = negate(vote_step_sign[DECISION_SKEW1+sub-1]);
     end
-    if (VARIANT == VARIANT_GOS) begin
-      coef_dir[COEF_SKEW0] = skew_common_dir;
-      for (int unsigned sub = 1; sub < SUBADCS; sub++) begin
-        coef_dir[COEF_SKEW0+sub] = negate(vote_step_sign[DECISION_SKEW1+sub-1]);
+  end
+
+  // A gain or skew whose decision slot has passed takes the centring step of its type. The
+  // choice comes straight from a pending flop, so it adds one mux in front of the clamp table.
+  for (genvar coef = 0; coef < COEFS; coef++) begin : gen_dir
+    localparam int unsigned LOOP_TYPE = coef / SUBADCS;
+    localparam logic GAIN_TYPE = LOOP_TYPE == LOOP_GAIN;
+
+    if (LOOP_TYPE == LOOP_OFFSET) begin : gen_decision_only
+      assign coef_dir[coef]   = decision_dir[coef];
+      assign coef_shift[coef] = decision_shift[coef];
+    end else if (!decision_driven(coef)) begin : gen_centre_only
+      assign coef_dir[coef]   = GAIN_TYPE ? gain_centre_dir : skew_centre_dir;
+      assign coef_shift[coef] = GAIN_TYPE ? gain_centre_shift : skew_centre_shift;
+    end else begin : gen_both
+      localparam int unsigned DECISION_SLOT = decision_slot(coef);
+
+      always_comb begin
+        if (seq_q.pending[DECISION_SLOT]) begin
+          coef_dir[coef]   = decision_dir[coef];
+          coef_shift[coef] = decision_shift[coef];
+        end else begin
+          coef_dir[coef]   = GAIN_TYPE ? gain_centre_dir : skew_centre_dir;
+          coef_shift[coef] = GAIN_TYPE ? gain_centre_shift : skew_centre_shift;
+        end
       end
     end
   end
@@ -370,14 +440,22 @@ module elb_lms_step
     slot_runaway_armed = 1'b0;
     slot_due_up        = 1'b0;
     slot_due_down      = 1'b0;
+    slot_drop_up       = 1'b0;
+    slot_drop_down     = 1'b0;
+    slot_coef_index    = '0;
+    slot_snap_index    = '0;
     for (int unsigned coef = 0; coef < COEFS; coef++) begin
-      slot_dir = sum_sign_e'(slot_dir | ({$bits(sum_sign_e) {slot_select[coef]}} & coef_dir[coef]));
-      slot_word |= {STORE_DATA_W{slot_select[coef]}} & store_step_coef[coef];
-      slot_snap |= {VALUE_W{slot_select[coef]}} & snap_value[coef];
-      slot_shift |= {SHIFT_W{slot_select[coef]}} & coef_shift[coef];
-      slot_runaway_armed |= slot_select[coef] && coef_runaway_armed[coef];
-      slot_due_up |= slot_select[coef] && coef_due_up[coef];
-      slot_due_down |= slot_select[coef] && coef_due_down[coef];
+      slot_dir = sum_sign_e'(slot_dir | ({$bits(sum_sign_e) {coef_select[coef]}} & coef_dir[coef]));
+      slot_word |= {STORE_DATA_W{coef_select[coef]}} & store_step_coef[coef];
+      slot_snap |= {VALUE_W{coef_select[coef]}} & snap_value[coef];
+      slot_shift |= {SHIFT_W{coef_select[coef]}} & coef_shift[coef];
+      slot_coef_index |= {STORE_ADDR_W{coef_select[coef]}} & coef_index(coef);
+      slot_snap_index |= {STORE_ADDR_W{coef_select[coef]}} & snap_index(coef);
+      slot_runaway_armed |= decision_select[coef] && coef_runaway_armed[coef];
+      slot_due_up |= decision_select[coef] && coef_due_up[coef];
+      slot_due_down |= decision_select[coef] && coef_due_down[coef];
+      slot_drop_up |= decision_select[coef] && coef_drop_up[coef];
+      slot_drop_down |= decision_select[coef] && coef_drop_down[coef];
     end
   end
 
@@ -385,7 +463,7 @@ module elb_lms_step
   assign slot_up    = slot_dir == SUM_POSITIVE;
   assign slot_zero  = (slot_dir != SUM_POSITIVE) && (slot_dir != SUM_NEGATIVE);
 
-  // A slot of a type that was disabled or held after its window closed does nothing
+  // A slot of a type that is disabled or held in the slot's cycle does nothing
   assign slot_idle = !(|(slot_type_select & cfg_enable)) || (|(slot_type_select & cfg_hold));
 
   // Clamp range of the slot's loop type
@@ -406,7 +484,7 @@ module elb_lms_step
   for (genvar coef = 0; coef < COEFS; coef++) begin : gen_clamp
     localparam int unsigned LOOP_TYPE = coef / SUBADCS;
 
-    if (coef < USED_COEFS) begin : gen_used
+    if (LOOP_TYPE < USED_TYPES) begin : gen_used
       value_t               value;
       logic                 up;
       logic   [VALUE_W-2:0] step_mask;
@@ -453,10 +531,12 @@ module elb_lms_step
 
   assign snap_result = limit(slot_snap, slot_low, slot_high);
 
-  assign slot_clamped = |(slot_select & coef_clamped);
-  assign slot_high_hit = |(slot_select & coef_high);
+  // Only a decision slot arms a runaway, makes a snapshot due or drops a gear
+  assign slot_clamped = |(coef_select & coef_clamped);
+  assign slot_high_hit = |(coef_select & coef_high);
   assign slot_runaway = slot_clamped && slot_runaway_armed;
   assign slot_snap_due = (slot_up ? slot_due_up : slot_due_down) && !slot_clamped;
+  assign slot_drop = slot_up ? slot_drop_up : slot_drop_down;
 
   assign stepped_value = slot_up ? up_value : down_value;
   assign clamp_value = slot_high_hit ? slot_high : slot_low;
@@ -473,7 +553,7 @@ module elb_lms_step
 
   // Store request
   assign step_store_valid = slot_active && !slot_idle && (seq_q.snap_phase || !slot_zero);
-  assign step_store_index = seq_q.snap_phase ? SNAP_INDEX[slot_coef] : COEF_INDEX[slot_coef];
+  assign step_store_index = seq_q.snap_phase ? slot_snap_index : slot_coef_index;
   assign step_store_data = seq_q.snap_phase ? slot_word : STORE_DATA_W'(step_result);
 
   // Port outcome
@@ -481,13 +561,14 @@ module elb_lms_step
   assign slot_lost = step_store_valid && !store_step_grant && store_write_valid
                    && (store_write_index == step_store_index);
   assign slot_stepped = slot_granted && !seq_q.snap_phase;
-  assign snap_next = slot_stepped && slot_snap_due;
+  assign slot_decided = slot_stepped && !slot_centring_now;
+  assign snap_next = slot_decided && slot_snap_due;
 
   always_comb begin
     if (seq_q.snap_phase) begin
       slot_end = slot_idle || slot_granted || slot_lost;
     end else begin
-      slot_end = slot_idle || slot_zero || slot_lost || (slot_stepped && !slot_snap_due);
+      slot_end = slot_idle || slot_zero || slot_lost || (slot_stepped && !snap_next);
     end
   end
 
@@ -495,29 +576,17 @@ module elb_lms_step
 
   // Sequencer. Both candidates of the next select are decoded from the current position, so
   // the slot's outcome only picks one.
-  always_comb begin
-    select_hold = select_of(slot_types | close, seq_q.sub);
-    if (seq_q.sub == SUB_LAST) begin
-      select_next = select_of((slot_types & ~slot_type_onehot) | close, '0);
-    end else begin
-      select_next = select_of(slot_types | close, seq_q.sub + SUB_W'(1));
-    end
-  end
+  assign select_hold = lowest(seq_q.pending | close_slots);
+  assign select_next = lowest(pending_rest | close_slots);
 
   always_comb begin
-    seq_d.pending    = slot_types | close;
-    seq_d.sub        = seq_q.sub;
-    seq_d.snap_phase = seq_q.snap_phase;
+    seq_d.pending    = seq_q.pending | close_slots;
     seq_d.select     = select_hold;
+    seq_d.snap_phase = seq_q.snap_phase;
     if (slot_active && slot_end) begin
-      seq_d.snap_phase = 1'b0;
+      seq_d.pending    = pending_rest | close_slots;
       seq_d.select     = select_next;
-      if (seq_q.sub == SUB_LAST) begin
-        seq_d.pending = (slot_types & ~slot_type_onehot) | close;
-        seq_d.sub     = '0;
-      end else begin
-        seq_d.sub = seq_q.sub + SUB_W'(1);
-      end
+      seq_d.snap_phase = 1'b0;
     end else if (snap_next) begin
       seq_d.snap_phase = 1'b1;
     end
@@ -534,66 +603,108 @@ module elb_lms_step
       .q     (seq_q)
   );
 
-  // Runaway event, one cycle after the restore lands
+  // Runaway and drop events, one cycle after the step lands
+  assign events_d.runaway = slot_decided && slot_runaway;
+  assign events_d.drop    = slot_decided && !slot_runaway && slot_drop;
+
   elb_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_runaway_reg (
+      .WIDTH      ($bits(step_events_t)),
+      .RESET_VALUE('0)
+  ) u_events_reg (
       .clk   (clk),
       .rst_n (rst_n),
       .enable(1'b1),
-      .d     (slot_stepped && slot_runaway),
-      .q     (runaway_q)
+      .d     (events_d),
+      .q     (events_q)
   );
 
-  assign step_runaway_event = runaway_q;
+  assign step_runaway_event = events_q.runaway;
+  assign step_drop_event    = events_q.drop;
 
   // Coefficient states
   for (genvar coef = 0; coef < COEFS; coef++) begin : gen_coef
     localparam int unsigned LOOP_TYPE = coef / SUBADCS;
+    localparam logic [STORE_ADDR_W-1:0] INDEX = coef_index(coef);
 
-    if (coef < USED_COEFS) begin : gen_used
-      logic coef_step;
+    if (LOOP_TYPE < USED_TYPES && decision_driven(coef)) begin : gen_used
+      localparam logic [EXPONENT_W-1:0] ACQ_RESET =
+          LOOP_ACQ_RESET[LOOP_TYPE*LOOP_EXP_FIELD_W+:EXPONENT_W];
 
-      assign coef_step = slot_stepped && slot_select[coef];
+      // An APB write of the coefficient returns its state to reset
+      assign coef_reset[coef] = vote_step_clear[LOOP_TYPE]
+                              || (store_write_valid && store_write_source == 2'(REQ_BRIDGE)
+                                  && store_write_index == INDEX);
+      assign coef_step[coef] = slot_decided && decision_select[coef];
 
       elb_lms_coef #(
-          .SHIFT_W(SHIFT_W)
+          .SHIFT_W  (SHIFT_W),
+          .ACQ_RESET(ACQ_RESET)
       ) u_coef (
           .clk                    (clk),
           .rst_n                  (rst_n),
-          .slot_coef_step         (coef_step),
-          .slot_coef_up           (slot_up),
-          .slot_coef_clamped      (slot_clamped),
-          .vote_coef_clear        (vote_step_clear[LOOP_TYPE]),
+          .slot_coef_step         (coef_step[coef]),
+          .slot_coef_up           (coef_dir[coef] == SUM_POSITIVE),
+          .slot_coef_clamped      (coef_clamped[coef]),
+          .step_coef_reset        (coef_reset[coef]),
           .cfg_acq                (cfg_acq[LOOP_TYPE]),
           .cfg_track              (cfg_track[LOOP_TYPE]),
+          .cfg_dwell              (cfg_dwell[LOOP_TYPE]),
+          .cfg_change_length      (cfg_change_length),
+          .cfg_change_bound       (cfg_change_bound),
           .cfg_block_steps        (cfg_block_steps),
           .cfg_balance            (cfg_balance),
-          .cfg_drop               (cfg_drop),
           .cfg_alternations       (cfg_alternations),
           .cfg_runaway            (cfg_runaway),
-          .coef_slot_shift        (coef_shift[coef]),
+          .coef_slot_shift        (decision_shift[coef]),
           .coef_slot_runaway_armed(coef_runaway_armed[coef]),
           .coef_slot_due_up       (coef_due_up[coef]),
           .coef_slot_due_down     (coef_due_down[coef]),
-          .coef_status            (step_coef_status[coef]),
-          .coef_locked            (coef_locked[coef])
+          .coef_slot_drop_up      (coef_drop_up[coef]),
+          .coef_slot_drop_down    (coef_drop_down[coef]),
+          .coef_exponent          (coef_exponent[coef]),
+          .coef_state             (coef_state[coef])
       );
-    end else begin : gen_absent
-      assign coef_shift[coef]         = '0;
+
+      assign coef_locked[coef] = coef_state[coef].state == COEF_LOCKED;
+
+      always_comb begin
+        step_coef_status[coef]           = '0;
+        step_coef_status[coef].clamp_run = coef_state[coef].clamp_run;
+        step_coef_status[coef].alt_run   = coef_state[coef].alt_run;
+        step_coef_status[coef].exponent  = coef_exponent[coef];
+        step_coef_status[coef].locked    = coef_locked[coef];
+
+        step_coef_gear[coef]             = '0;
+        step_coef_gear[coef].gear        = coef_state[coef].gear;
+        step_coef_gear[coef].drops       = coef_state[coef].drops;
+        step_coef_gear[coef].dwell       = GEAR_DWELL_FIELD_W'(coef_state[coef].dwell);
+      end
+    end else begin : gen_stateless
+      // g_0 and s_0 only take centring steps and keep no loop state, and GO has no skew loop
+      assign coef_reset[coef]         = 1'b0;
+      assign coef_step[coef]          = 1'b0;
+      assign coef_state[coef]         = COEF_FSM_RESET;
+      assign coef_exponent[coef]      = '0;
+      assign decision_shift[coef]     = '0;
       assign coef_runaway_armed[coef] = 1'b0;
       assign coef_due_up[coef]        = 1'b0;
       assign coef_due_down[coef]      = 1'b0;
+      assign coef_drop_up[coef]       = 1'b0;
+      assign coef_drop_down[coef]     = 1'b0;
+      assign coef_locked[coef]        = 1'b1;
       assign step_coef_status[coef]   = '0;
-      assign coef_locked[coef]        = 1'b0;
+      assign step_coef_gear[coef]     = '0;
     end
   end
 
-  // Loop lock
+  // A type is locked when it is enabled and all its decision-driven coefficients are LOCKED
   for (genvar loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin : gen_lock
-    assign step_loop_lock[loop_type] = cfg_enable[loop_type]
-                                     && (&coef_locked[loop_type*SUBADCS+:SUBADCS]);
+    if (loop_type < USED_TYPES) begin : gen_used
+      assign step_loop_lock[loop_type] = cfg_enable[loop_type]
+                                       && (&coef_locked[loop_type*SUBADCS+:SUBADCS]);
+    end else begin : gen_absent
+      assign step_loop_lock[loop_type] = 1'b0;
+    end
   end
 
 endmodule

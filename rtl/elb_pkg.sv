@@ -138,7 +138,10 @@ package elb_pkg;
   localparam int unsigned WORD_MON_CFG = 30;
   localparam int unsigned WORD_MON_LEVEL = 31;
   localparam int unsigned WORD_MON_OVR = 32;
-  localparam int unsigned STORE_WORDS = 33;
+  localparam int unsigned WORD_DWELL_CFG = 33;
+  localparam int unsigned WORD_CHANGE_CFG = 34;
+  localparam int unsigned WORD_CENTRE_CFG = 35;
+  localparam int unsigned STORE_WORDS = 36;
 
   typedef enum logic [1:0] {
     KIND_GAIN   = 2'd0,
@@ -229,24 +232,39 @@ package elb_pkg;
   localparam int unsigned EXPONENT_MIN = 12;
   localparam int unsigned EXPONENT_MAX = 20;
   localparam int unsigned STEP_UNIT_SHIFT = 20;
-  localparam int unsigned GEAR_W = 4;
   localparam int unsigned LOCK_COUNT_W = 8;
-  localparam int unsigned NET_W = 9;
+  localparam int unsigned NET_W = LOCK_COUNT_W + 1;
+
+  // Gears, dwell and change detection. The gear rises only while a + gear < t, so it never
+  // passes EXPONENT_MAX - EXPONENT_MIN, and the dwell stays below D * 2^(t - a - 1).
+  localparam int unsigned GEAR_W = 4;
+  localparam int unsigned GEAR_MAX = EXPONENT_MAX - EXPONENT_MIN;
+  localparam int unsigned DWELL_CFG_W = 10;
+  localparam int unsigned DWELL_W = DWELL_CFG_W + GEAR_MAX - 1;
+  localparam int unsigned CHANGE_COUNT_W = 12;
+  localparam int unsigned CHANGE_NET_W = CHANGE_COUNT_W + 1;
+  localparam int unsigned CHANGE_BLOCK_MIN = 16;
+  localparam int unsigned DROP_COUNT_FIELD_W = 4;
+  localparam int unsigned CENTRE_BAND_W = 16;
 
   typedef enum logic {
     COEF_ACQUIRE = 1'b0,
     COEF_LOCKED  = 1'b1
   } coef_state_e;
 
-  // Loop state of one coefficient
+  // Loop state of one decision-driven coefficient
   typedef struct packed {
-    coef_state_e             state;
-    logic [GEAR_W-1:0]       gear;
-    logic                    last_up;
-    logic [LOCK_COUNT_W-1:0] alt_run;
-    logic [LOCK_COUNT_W-1:0] block_steps;
-    logic signed [NET_W-1:0] net;
-    logic [LOCK_COUNT_W-1:0] clamp_run;
+    coef_state_e                     state;
+    logic [GEAR_W-1:0]               gear;
+    logic                            last_up;
+    logic [LOCK_COUNT_W-1:0]         alt_run;
+    logic [LOCK_COUNT_W-1:0]         clamp_run;
+    logic [LOCK_COUNT_W-1:0]         lock_steps;
+    logic signed [NET_W-1:0]         lock_net;
+    logic [DWELL_W-1:0]              dwell;
+    logic [CHANGE_COUNT_W-1:0]       change_steps;
+    logic signed [CHANGE_NET_W-1:0]  change_net;
+    logic [DROP_COUNT_FIELD_W-1:0]   drops;
   } coef_fsm_t;
 
   localparam coef_fsm_t COEF_FSM_RESET = '{
@@ -254,9 +272,13 @@ package elb_pkg;
       gear: '0,
       last_up: 1'b0,
       alt_run: '0,
-      block_steps: '0,
-      net: '0,
-      clamp_run: '0
+      clamp_run: '0,
+      lock_steps: '0,
+      lock_net: '0,
+      dwell: '0,
+      change_steps: '0,
+      change_net: '0,
+      drops: '0
   };
 
   // Readable loop state of one coefficient (LOOP_STATE register)
@@ -269,6 +291,17 @@ package elb_pkg;
     logic                    locked;
   } coef_status_t;
 
+  // Readable gear of one coefficient (LOOP_GEAR register)
+  localparam int unsigned GEAR_DWELL_FIELD_W = 18;
+
+  typedef struct packed {
+    logic [1:0]                      reserved_high;
+    logic [GEAR_DWELL_FIELD_W-1:0]   dwell;
+    logic [3:0]                      reserved_low;
+    logic [DROP_COUNT_FIELD_W-1:0]   drops;
+    logic [GEAR_W-1:0]               gear;
+  } coef_gear_t;
+
   // FRAME_CFG fields
   localparam int unsigned FRAME_CFG_LEN_LSB = 0;
   localparam int unsigned FRAME_CFG_BLOCKS_LSB = 16;
@@ -280,15 +313,31 @@ package elb_pkg;
   localparam logic [31:0] LOOP_CTRL_RESET = 32'h0000_0000;
 
   // LOOP_ACQ and LOOP_TRACK: one exponent per loop type, at bits 8t+4:8t
-  localparam logic [31:0] LOOP_ACQ_RESET = 32'h000D_0C0C;
-  localparam logic [31:0] LOOP_TRACK_RESET = 32'h0010_0F14;
+  localparam int unsigned LOOP_EXP_FIELD_W = 8;
 
   // LOCK_CFG fields
   localparam int unsigned LOCK_CFG_STEPS_LSB = 0;
   localparam int unsigned LOCK_CFG_BALANCE_LSB = 8;
-  localparam int unsigned LOCK_CFG_DROP_LSB = 16;
   localparam int unsigned LOCK_CFG_ALT_LSB = 24;
-  localparam logic [31:0] LOCK_CFG_RESET = 32'h1018_0420;
+
+  // DWELL_CFG: one dwell per loop type, at bits 10t+9:10t
+  localparam int unsigned DWELL_CFG_MIN = 1;
+
+  // CHANGE_CFG fields
+  localparam int unsigned CHANGE_CFG_LENGTH_LSB = 0;
+  localparam int unsigned CHANGE_CFG_BOUND_LSB = 16;
+
+  // CENTRE_CFG: dead band of the gain set, then of the skew set
+  localparam int unsigned CENTRE_CFG_GAIN_LSB = 0;
+  localparam int unsigned CENTRE_CFG_SKEW_LSB = 16;
+
+  // Estimator configuration at reset, chosen with the loop model
+  localparam logic [31:0] LOOP_ACQ_RESET = 32'h000D_0C0C;
+  localparam logic [31:0] LOOP_TRACK_RESET = 32'h0014_1414;
+  localparam logic [31:0] LOCK_CFG_RESET = 32'h1000_0420;
+  localparam logic [31:0] DWELL_CFG_RESET = 32'h0C83_2080;
+  localparam logic [31:0] CHANGE_CFG_RESET = 32'h00B0_0400;
+  localparam logic [31:0] CENTRE_CFG_RESET = 32'h0400_0400;
 
   // RUNAWAY_CFG: consecutive clamped steps that make a runaway
   localparam logic [31:0] RUNAWAY_CFG_RESET = 32'h0000_0008;
@@ -343,6 +392,9 @@ package elb_pkg;
       STORE_ADDR_W'(WORD_MON_CFG): return MON_CFG_RESET;
       STORE_ADDR_W'(WORD_MON_LEVEL): return MON_LEVEL_RESET;
       STORE_ADDR_W'(WORD_MON_OVR): return MON_OVR_RESET;
+      STORE_ADDR_W'(WORD_DWELL_CFG): return DWELL_CFG_RESET;
+      STORE_ADDR_W'(WORD_CHANGE_CFG): return CHANGE_CFG_RESET;
+      STORE_ADDR_W'(WORD_CENTRE_CFG): return CENTRE_CFG_RESET;
       default: return (word_kind(index) == KIND_GAIN) ? 32'(GAIN_ONE) : '0;
     endcase
   endfunction
@@ -356,11 +408,15 @@ package elb_pkg;
       STORE_ADDR_W'(WORD_LOOP_CTRL):
       return (variant == VARIANT_GOS) ? 32'h0000_0707 : 32'h0000_0303;
       STORE_ADDR_W'(WORD_LOOP_ACQ), STORE_ADDR_W'(WORD_LOOP_TRACK): return 32'h001F_1F1F;
-      STORE_ADDR_W'(WORD_LOCK_CFG): return 32'hFFFF_FFFF;
+      STORE_ADDR_W'(WORD_LOCK_CFG): return 32'hFF00_FFFF;
       STORE_ADDR_W'(WORD_RUNAWAY_CFG): return 32'h0000_00FF;
       STORE_ADDR_W'(WORD_MON_CFG): return 32'h00FF_0F0F;
       STORE_ADDR_W'(WORD_MON_LEVEL): return 32'h00FF_07FF;
       STORE_ADDR_W'(WORD_MON_OVR): return 32'hFFFF_00FF;
+      STORE_ADDR_W'(WORD_DWELL_CFG): return 32'h3FFF_FFFF;
+      STORE_ADDR_W'(WORD_CHANGE_CFG): return 32'h0FFF_0FFF;
+      STORE_ADDR_W'(WORD_CENTRE_CFG):
+      return (variant == VARIANT_GOS) ? 32'hFFFF_FFFF : 32'h0000_FFFF;
       default: begin
         case (word_kind(
             index
@@ -400,8 +456,7 @@ package elb_pkg;
       ) && exponent_legal(
           {3'd0, byte2[4:0]}
       );
-      STORE_ADDR_W'(WORD_LOCK_CFG):
-      return byte0 >= 8'd2 && byte1 <= byte2 && byte2 < byte0 && byte3 >= 8'd2;
+      STORE_ADDR_W'(WORD_LOCK_CFG): return byte0 >= 8'd2 && byte1 <= byte0 && byte3 >= 8'd2;
       STORE_ADDR_W'(WORD_RUNAWAY_CFG): return byte0 >= 8'd1;
       STORE_ADDR_W'(WORD_MON_CFG):
       return value[3:0] >= 4'(MON_SHORT_LOG_MIN) && value[3:0] <= 4'(MON_SHORT_LOG_MAX)
@@ -409,6 +464,12 @@ package elb_pkg;
           && byte2 >= 8'd1;
       STORE_ADDR_W'(WORD_MON_LEVEL): return byte2 >= 8'd1;
       STORE_ADDR_W'(WORD_MON_OVR): return byte0 >= 8'd1 && value[31:16] != '0;
+      STORE_ADDR_W'(WORD_DWELL_CFG):
+      return value[9:0] != '0 && value[19:10] != '0 && value[29:20] != '0;
+      STORE_ADDR_W'(WORD_CHANGE_CFG):
+      return value[11:0] >= 12'(CHANGE_BLOCK_MIN) && value[27:16] != '0
+          && value[27:16] < value[11:0];
+      STORE_ADDR_W'(WORD_CENTRE_CFG): return 1'b1;
       default: begin
         case (word_kind(
             index
@@ -449,6 +510,9 @@ package elb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_MON_CFG = 12'h178;
   localparam logic [APB_ADDR_W-1:0] REG_MON_LEVEL = 12'h17C;
   localparam logic [APB_ADDR_W-1:0] REG_MON_OVR = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] REG_DWELL_CFG = 12'h184;
+  localparam logic [APB_ADDR_W-1:0] REG_CHANGE_CFG = 12'h188;
+  localparam logic [APB_ADDR_W-1:0] REG_CENTRE_CFG = 12'h18C;
   localparam logic [APB_ADDR_W-1:0] REG_OVR_CAPTURE = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_STATUS = 12'h204;
   localparam logic [APB_ADDR_W-1:0] REG_DROP_COUNT = 12'h208;
@@ -459,6 +523,7 @@ package elb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_MON_STUCK23 = 12'h21C;
   localparam logic [APB_ADDR_W-1:0] REG_MON_MISSING = 12'h220;
   localparam logic [APB_ADDR_W-1:0] REG_LOOP_STATE0 = 12'h240;
+  localparam logic [APB_ADDR_W-1:0] REG_LOOP_GEAR0 = 12'h280;
 
   localparam logic [31:0] ID_VALUE_GO = 32'h454C_4200;
   localparam logic [31:0] ID_VALUE_GOS = 32'h454C_4201;
@@ -476,8 +541,9 @@ package elb_pkg;
   localparam int unsigned ALARM_MISSING = 8;
   localparam int unsigned ALARM_RUNAWAY = 9;
   localparam int unsigned ALARM_TMR = 10;
-  localparam int unsigned ALARMS = 11;
-  localparam logic [31:0] ALARM_MASK_RESET = 32'h0000_07FF;
+  localparam int unsigned ALARM_DROP = 11;
+  localparam int unsigned ALARMS = 12;
+  localparam logic [31:0] ALARM_MASK_RESET = 32'h0000_0FFF;
 
   // Converter-side events sent to the system side as toggles
   localparam int unsigned EVENT_OVERFLOW = 0;
@@ -490,7 +556,8 @@ package elb_pkg;
   localparam int unsigned EVENT_MISSING = 7;
   localparam int unsigned EVENT_RUNAWAY = 8;
   localparam int unsigned EVENT_TMR = 9;
-  localparam int unsigned EVENTS = 10;
+  localparam int unsigned EVENT_DROP = 10;
+  localparam int unsigned EVENTS = 11;
 
   // Converter-side status carried by the mailbox (CONV_STATUS layout, bit 0 last)
   typedef struct packed {

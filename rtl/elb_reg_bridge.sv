@@ -45,6 +45,7 @@ module elb_reg_bridge
     output logic                                              bridge_scrub_clear_corrections,
     output logic                                              bridge_scrub_clear_recoveries,
     input  coef_status_t [       COEFS-1:0]                   lms_bridge_coef_status,
+    input  coef_gear_t   [       COEFS-1:0]                   lms_bridge_coef_gear,
     input  logic         [  LOOP_TYPES-1:0]                   lms_bridge_loop_lock,
     input  mon_flags_t                                        mon_bridge_flags,
     input  logic         [     SUBADCS-1:0][    SAMPLE_W-1:0] mon_bridge_stuck_bits,
@@ -141,6 +142,7 @@ module elb_reg_bridge
   logic             [        APB_DATA_W-1:0] stuck_low;
   logic             [        APB_DATA_W-1:0] stuck_high;
   logic             [LOOP_STATE_INDEX_W-1:0] loop_state_index;
+  logic             [LOOP_STATE_INDEX_W-1:0] loop_gear_index;
   logic                                      scrub_write;
 
   // System flags
@@ -200,6 +202,7 @@ module elb_reg_bridge
   end
 
   assign loop_state_index = LOOP_STATE_INDEX_W'(word_addr - REG_LOOP_STATE0[APB_ADDR_W-1:2]);
+  assign loop_gear_index = LOOP_STATE_INDEX_W'(word_addr - REG_LOOP_GEAR0[APB_ADDR_W-1:2]);
 
   always_comb begin
     case (word_addr)
@@ -214,8 +217,15 @@ module elb_reg_bridge
       REG_MON_MISSING[APB_ADDR_W-1:2]: read_data = mon_bridge_missing_codes;
       default: read_data = APB_DATA_W'(ingress_bridge_over_range);
     endcase
-    if (word_addr >= REG_LOOP_STATE0[APB_ADDR_W-1:2] && loop_state_index < LOOP_STATE_INDEX_W'(COEFS)) begin
-      read_data = lms_bridge_coef_status[loop_state_index];
+    for (int unsigned coef = 0; coef < COEFS; coef++) begin
+      if (word_addr >= REG_LOOP_STATE0[APB_ADDR_W-1:2] && word_addr < REG_LOOP_GEAR0[APB_ADDR_W-1:2]
+          && loop_state_index == LOOP_STATE_INDEX_W'(coef)) begin
+        read_data = lms_bridge_coef_status[coef];
+      end
+      if (word_addr >= REG_LOOP_GEAR0[APB_ADDR_W-1:2] && loop_gear_index == LOOP_STATE_INDEX_W'(coef))
+      begin
+        read_data = lms_bridge_coef_gear[coef];
+      end
     end
     if (store_target) read_data = store_current;
   end

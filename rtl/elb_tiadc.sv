@@ -285,8 +285,10 @@ module elb_tiadc
 
   // Estimator
   coef_status_t [     COEFS-1:0] lms_bridge_coef_status;
+  coef_gear_t   [     COEFS-1:0] lms_bridge_coef_gear;
   logic         [LOOP_TYPES-1:0] lms_bridge_loop_lock;
   logic                          lms_bridge_runaway_event;
+  logic                          lms_bridge_drop_event;
 
   elb_lms #(
       .VARIANT(VARIANT)
@@ -302,10 +304,13 @@ module elb_tiadc
       .lms_store_data   (lms_store_data),
       .store_lms_grant  (store_requester_grant[REQ_LMS]),
       .store_write_valid(store_write_valid),
-      .store_write_index(store_write_index),
-      .lms_coef_status  (lms_bridge_coef_status),
-      .lms_loop_lock    (lms_bridge_loop_lock),
-      .lms_runaway_event(lms_bridge_runaway_event)
+      .store_write_index (store_write_index),
+      .store_write_source(store_write_source),
+      .lms_coef_status   (lms_bridge_coef_status),
+      .lms_coef_gear     (lms_bridge_coef_gear),
+      .lms_loop_lock     (lms_bridge_loop_lock),
+      .lms_runaway_event (lms_bridge_runaway_event),
+      .lms_drop_event    (lms_bridge_drop_event)
   );
 
   // FIFO write side
@@ -424,6 +429,7 @@ module elb_tiadc
     conv_bridge_event[EVENT_MISSING]    = mon_bridge_events[MON_EVENT_MISSING];
     conv_bridge_event[EVENT_RUNAWAY]    = lms_bridge_runaway_event;
     conv_bridge_event[EVENT_TMR]        = scrub_bridge_tmr_event;
+    conv_bridge_event[EVENT_DROP]       = lms_bridge_drop_event;
   end
 
   elb_reg_bridge u_reg_bridge (
@@ -463,6 +469,7 @@ module elb_tiadc
       .bridge_scrub_clear_corrections(bridge_scrub_clear_corrections),
       .bridge_scrub_clear_recoveries (bridge_scrub_clear_recoveries),
       .lms_bridge_coef_status        (lms_bridge_coef_status),
+      .lms_bridge_coef_gear          (lms_bridge_coef_gear),
       .lms_bridge_loop_lock          (lms_bridge_loop_lock),
       .mon_bridge_flags              (mon_bridge_flags),
       .mon_bridge_stuck_bits         (mon_bridge_stuck_bits),

@@ -20,6 +20,7 @@ rtl/elb_code_mon.sv
 rtl/elb_health_mon.sv
 rtl/elb_lms_vote.sv
 rtl/elb_lms_coef.sv
+rtl/elb_lms_centre.sv
 rtl/elb_lms_step.sv
 rtl/elb_lms.sv
 rtl/elb_fifo_wr.sv

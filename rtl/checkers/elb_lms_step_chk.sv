@@ -3,32 +3,47 @@ module elb_lms_step_chk
   import elb_pkg::*;
 #(
     parameter variant_e    VARIANT = VARIANT_GOS,
-    parameter int unsigned VALUE_W = GAIN_W + 2
+    parameter int unsigned VALUE_W = GAIN_W + 2,
+    parameter int unsigned SLOTS   = 18
 ) (
-    input logic                            clk,
-    input logic         [             2:0] rst_n,
-    input logic         [  LOOP_TYPES-1:0] vote_step_close,
-    input logic         [  LOOP_TYPES-1:0] vote_step_clear,
-    input logic                            step_vote_done,
-    input logic         [  LOOP_TYPES-1:0] cfg_enable,
-    input logic                            step_store_valid,
-    input logic         [STORE_ADDR_W-1:0] step_store_index,
-    input logic         [STORE_DATA_W-1:0] step_store_data,
-    input logic                            store_step_grant,
-    input logic                            store_write_valid,
-    input logic         [STORE_ADDR_W-1:0] store_write_index,
-    input coef_status_t [       COEFS-1:0] step_coef_status,
-    input logic         [  LOOP_TYPES-1:0] step_loop_lock,
-    input logic                            step_runaway_event,
-    input logic         [  LOOP_TYPES-1:0] seq_pending,
-    input logic                            seq_snap_phase,
-    input logic                            slot_active,
-    input logic                            slot_idle,
-    input logic                            slot_stepped,
-    input logic                            slot_clamped,
-    input logic                            slot_runaway,
-    input logic signed  [     VALUE_W-1:0] slot_value,
-    input logic         [STORE_DATA_W-1:0] slot_coef_word
+    input logic                                                 clk,
+    input logic         [               2:0]                    rst_n,
+    input logic         [    LOOP_TYPES-1:0]                    vote_step_close,
+    input logic         [    LOOP_TYPES-1:0]                    vote_step_clear,
+    input logic                                                 step_vote_done,
+    input logic         [    LOOP_TYPES-1:0]                    cfg_enable,
+    input logic         [    LOOP_TYPES-1:0][   EXPONENT_W-1:0] cfg_acq,
+    input logic         [    LOOP_TYPES-1:0][   EXPONENT_W-1:0] cfg_track,
+    input logic         [    LOOP_TYPES-1:0][  DWELL_CFG_W-1:0] cfg_dwell,
+    input logic         [CHANGE_COUNT_W-1:0]                    cfg_change_length,
+    input logic                                                 step_store_valid,
+    input logic         [  STORE_ADDR_W-1:0]                    step_store_index,
+    input logic         [  STORE_DATA_W-1:0]                    step_store_data,
+    input logic                                                 store_step_grant,
+    input logic                                                 store_write_valid,
+    input logic         [  STORE_ADDR_W-1:0]                    store_write_index,
+    input logic         [               1:0]                    store_write_source,
+    input coef_status_t [         COEFS-1:0]                    step_coef_status,
+    input coef_gear_t   [         COEFS-1:0]                    step_coef_gear,
+    input logic         [    LOOP_TYPES-1:0]                    step_loop_lock,
+    input logic                                                 step_runaway_event,
+    input logic                                                 step_drop_event,
+    input logic         [         SLOTS-1:0]                    seq_pending,
+    input logic         [         SLOTS-1:0]                    seq_select,
+    input logic                                                 seq_snap_phase,
+    input logic                                                 slot_active,
+    input logic                                                 slot_idle,
+    input logic                                                 slot_stepped,
+    input logic                                                 slot_decided,
+    input logic                                                 slot_centring,
+    input logic                                                 slot_clamped,
+    input logic                                                 slot_runaway,
+    input logic                                                 slot_drop,
+    input logic signed  [       VALUE_W-1:0]                    slot_value,
+    input logic         [         COEFS-1:0][ STORE_DATA_W-1:0] store_step_coef,
+    input logic         [         COEFS-1:0]                    coef_step,
+    input logic         [         COEFS-1:0]                    coef_reset,
+    input coef_fsm_t    [         COEFS-1:0]                    coef_state
 );
 
   localparam bit HAS_SKEW = VARIANT == VARIANT_GOS;
@@ -41,6 +56,7 @@ module elb_lms_step_chk
   logic                           index_is_coef;
   logic                           index_is_snap;
   logic signed [STORE_DATA_W-1:0] step_move;
+  logic        [STORE_DATA_W-1:0] snapshot_source;
 
   assign active = reset_vote(rst_n);
 
@@ -53,6 +69,14 @@ module elb_lms_step_chk
   ));
   assign step_move = $signed(step_store_data) - STORE_DATA_W'(slot_value);
 
+  // Voted coefficient of the snapshot word being written
+  always_comb begin
+    snapshot_source = '0;
+    for (int unsigned coef = 0; coef < COEFS; coef++) begin
+      if (snap_index(coef) == step_store_index) snapshot_source = store_step_coef[coef];
+    end
+  end
+
   // Sequences never overlap, because the vote unit settles after each one
   a_close_only_when_idle :
   assert property (@(posedge clk) disable iff (!active)
@@ -60,6 +84,30 @@ module elb_lms_step_chk
 
   a_close_of_built_types :
   assert property (@(posedge clk) disable iff (!active) (vote_step_close & ~USED_TYPE_MASK) == '0);
+
+  // One slot at a time, and it is the first pending one
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!active) $onehot0(seq_select));
+
+  a_slot_is_lowest_pending :
+  assert property (@(posedge clk) disable iff (!active)
+      seq_select == (seq_pending & (~seq_pending + SLOTS'(1))));
+
+  // At most one coefficient state loads a step per cycle, and only in a decision slot
+  a_one_state_step :
+  assert property (@(posedge clk) disable iff (!active) $onehot0(coef_step));
+
+  a_centring_steps_no_state :
+  assert property (@(posedge clk) disable iff (!active) slot_centring |-> coef_step == '0);
+
+  a_centring_writes_gain_or_skew :
+  assert property (@(posedge clk) disable iff (!active)
+      slot_centring && step_store_valid |-> coef_word(step_store_index)
+      && word_kind(step_store_index) != KIND_OFFSET);
+
+  a_centring_no_runaway_or_drop :
+  assert property (@(posedge clk) disable iff (!active)
+      slot_centring |-> !slot_decided && !seq_snap_phase);
 
   // Requests
   a_request_in_sequence :
@@ -84,7 +132,7 @@ module elb_lms_step_chk
 
   a_snapshot_copies_voted :
   assert property (@(posedge clk) disable iff (!active)
-      step_store_valid && seq_snap_phase |-> step_store_data == slot_coef_word);
+      step_store_valid && seq_snap_phase |-> step_store_data == snapshot_source);
 
   // Port handshake
   a_grant_needs_request :
@@ -92,7 +140,8 @@ module elb_lms_step_chk
 
   a_grant_is_the_write :
   assert property (@(posedge clk) disable iff (!active)
-      store_step_grant |-> store_write_valid && (store_write_index == step_store_index));
+      store_step_grant |-> store_write_valid && (store_write_index == step_store_index)
+      && (store_write_source == 2'(REQ_LMS)));
 
   a_refused_only_for_other_writer :
   assert property (@(posedge clk) disable iff (!active)
@@ -106,12 +155,14 @@ module elb_lms_step_chk
       step_store_index
   )));
 
-  // Snapshot cycle follows a granted step of the same slot
+  // Snapshot cycle follows a granted, unclamped decision step of the same slot
   a_snapshot_after_step :
   assert property (@(posedge clk) disable iff (!active) $rose(
       seq_snap_phase
   ) |-> $past(
-      slot_stepped && !slot_clamped
+      slot_decided && !slot_clamped
+  ) && $stable(
+      seq_select
   ));
 
   a_snapshot_in_sequence :
@@ -130,11 +181,19 @@ module elb_lms_step_chk
       step_vote_done
   ));
 
-  // Runaway
+  // Events
   a_runaway_after_clamped_step :
   assert property (@(posedge clk) disable iff (!active) step_runaway_event |-> $past(
-      slot_stepped && slot_clamped && slot_runaway
+      slot_decided && slot_clamped && slot_runaway
   ));
+
+  a_drop_after_decision_step :
+  assert property (@(posedge clk) disable iff (!active) step_drop_event |-> $past(
+      slot_decided && slot_drop && !slot_runaway
+  ));
+
+  a_one_event_per_step :
+  assert property (@(posedge clk) disable iff (!active) !(step_drop_event && step_runaway_event));
 
   // Lock and status
   for (genvar loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin : gen_type
@@ -145,10 +204,10 @@ module elb_lms_step_chk
     a_lock_all_locked :
     assert property (@(posedge clk) disable iff (!active)
         step_loop_lock[loop_type]
-        |-> step_coef_status[loop_type*SUBADCS].locked
-            && step_coef_status[loop_type*SUBADCS+1].locked
+        |-> step_coef_status[loop_type*SUBADCS+1].locked
             && step_coef_status[loop_type*SUBADCS+2].locked
-            && step_coef_status[loop_type*SUBADCS+3].locked);
+            && step_coef_status[loop_type*SUBADCS+3].locked
+            && (loop_type != LOOP_OFFSET || step_coef_status[loop_type*SUBADCS].locked));
 
     a_clear_unlocks :
     assert property (@(posedge clk) disable iff (!active)
@@ -158,15 +217,127 @@ module elb_lms_step_chk
         && !step_coef_status[loop_type*SUBADCS+3].locked);
   end
 
-  for (genvar coef = 0; coef < COEFS; coef++) begin : gen_status
-    if (!HAS_SKEW && (coef >= COEF_SKEW0)) begin : gen_absent
-      a_absent_status_zero :
-      assert property (@(posedge clk) disable iff (!active) step_coef_status[coef] == '0);
-    end else begin : gen_present
+  for (genvar coef = 0; coef < COEFS; coef++) begin : gen_coef
+    localparam int unsigned LOOP_TYPE = coef / SUBADCS;
+    localparam logic STATELESS = (LOOP_TYPE != LOOP_OFFSET && coef % SUBADCS == 0)
+                               || (!HAS_SKEW && LOOP_TYPE == LOOP_SKEW);
+    localparam logic [STORE_ADDR_W-1:0] INDEX = coef_index(coef);
+
+    if (STATELESS) begin : gen_stateless
+      a_stateless_reads_zero :
+      assert property (@(posedge clk) disable iff (!active)
+          step_coef_status[coef] == '0 && step_coef_gear[coef] == '0);
+
+      a_stateless_never_steps :
+      assert property (@(posedge clk) disable iff (!active) !coef_step[coef]);
+    end else begin : gen_state
+      coef_fsm_t                 state;
+      logic      [GEAR_W:0]      acq_plus_gear;
+      logic      [DWELL_W+7:0]   dwell_limit;
+      logic                      drop_step;
+
+      assign state = coef_state[coef];
+      assign acq_plus_gear = (GEAR_W + 1)'(cfg_acq[LOOP_TYPE]) + (GEAR_W + 1)'(state.gear);
+      assign dwell_limit = (DWELL_W + 8)'(cfg_dwell[LOOP_TYPE]) << state.gear;
+      assign drop_step = coef_step[coef] && slot_drop && !slot_runaway && !coef_reset[coef];
+
       a_status_reserved_zero :
       assert property (@(posedge clk) disable iff (!active)
           (step_coef_status[coef].reserved_high == '0)
-          && (step_coef_status[coef].reserved_low == '0));
+          && (step_coef_status[coef].reserved_low == '0)
+          && (step_coef_gear[coef].reserved_high == '0)
+          && (step_coef_gear[coef].reserved_low == '0));
+
+      // The state moves only on its own decision step or a return to reset
+      a_state_only_by_step :
+      assert property (@(posedge clk) disable iff (!active)
+          !coef_step[coef] && !coef_reset[coef] |=> $stable(
+          coef_state[coef]
+      ));
+
+      a_reset_clears_state :
+      assert property (@(posedge clk) disable iff (!active)
+          coef_reset[coef] |=> coef_state[coef] == COEF_FSM_RESET);
+
+      a_bridge_write_resets :
+      assert property (@(posedge clk) disable iff (!active)
+          store_write_valid && store_write_source == 2'(REQ_BRIDGE) && store_write_index == INDEX
+          |-> coef_reset[coef]);
+
+      // Gears stay within the exponent range and rise only while a + gear < t
+      a_gear_in_range :
+      assert property (@(posedge clk) disable iff (!active) state.gear <= GEAR_W'(GEAR_MAX));
+
+      a_gear_rises_below_track :
+      assert property (@(posedge clk) disable iff (!active)
+          coef_step[coef] && !coef_reset[coef] ##1 state.gear > $past(
+          state.gear
+      ) |-> $past(
+          acq_plus_gear < (GEAR_W + 1)'(cfg_track[LOOP_TYPE])
+      ) && state.gear == $past(
+          state.gear
+      ) + GEAR_W'(1) && state.dwell == '0);
+
+      // After a step the dwell stands below D * 2^gear
+      a_dwell_below_limit :
+      assert property (@(posedge clk) disable iff (!active)
+          coef_step[coef] && !coef_reset[coef] |=> state.dwell == '0 || (DWELL_W + 8)'(
+          state.dwell
+      ) < $past(
+          dwell_limit
+      ));
+
+      a_dwell_stops_at_track :
+      assert property (@(posedge clk) disable iff (!active)
+          coef_step[coef] && !coef_reset[coef] && acq_plus_gear >= (GEAR_W + 1)'(
+          cfg_track[LOOP_TYPE]
+      ) |=> state.dwell == '0);
+
+      // ACQUIRE keeps the gear, the dwell and the change block at zero
+      a_acquire_at_gear_zero :
+      assert property (@(posedge clk) disable iff (!active)
+          state.state == COEF_ACQUIRE |-> state.gear == '0 && state.dwell == '0
+          && state.change_steps == '0 && state.change_net == '0);
+
+      a_change_block_bounded :
+      assert property (@(posedge clk) disable iff (!active)
+          (state.change_net >= 0 ? state.change_net : -state.change_net) <= (CHANGE_NET_W)'(
+          state.change_steps
+      ));
+
+      // Drops
+      a_drop_only_locked :
+      assert property (@(posedge clk) disable iff (!active)
+          drop_step |-> state.state == COEF_LOCKED
+          && (CHANGE_COUNT_W + 1)'(state.change_steps) + 1 >= (CHANGE_COUNT_W + 1)'(
+          cfg_change_length
+      ));
+
+      a_drop_at_gear_zero_acquires :
+      assert property (@(posedge clk) disable iff (!active)
+          drop_step && state.gear == '0 |=> state.state == COEF_ACQUIRE && state.alt_run == '0
+          && state.lock_steps == '0 && state.lock_net == '0);
+
+      a_drop_falls_one_gear :
+      assert property (@(posedge clk) disable iff (!active)
+          drop_step && state.gear != '0 |=> state.state == COEF_LOCKED && state.dwell == '0
+          && state.gear == $past(
+          state.gear
+      ) - GEAR_W'(1));
+
+      a_drop_counted :
+      assert property (@(posedge clk) disable iff (!active)
+          drop_step |=> state.drops == (($past(
+          state.drops
+      ) == '1) ? '1 : $past(
+          state.drops
+      ) + 1'b1));
+
+      a_drops_only_rise :
+      assert property (@(posedge clk) disable iff (!active)
+          !coef_reset[coef] |=> state.drops >= $past(
+          state.drops
+      ));
     end
   end
 
@@ -178,8 +349,10 @@ module elb_lms_step_chk
         step_store_index,
         step_store_data,
         step_coef_status,
+        step_coef_gear,
         step_loop_lock,
-        step_runaway_event
+        step_runaway_event,
+        step_drop_event
       }
   ));
 
