@@ -31,26 +31,26 @@ module elb_lms
   localparam logic [LOOP_TYPES-1:0] USED_TYPE_MASK = LOOP_TYPES'((1 << USED_TYPES) - 1);
   localparam int unsigned DWELL_FIELD_W = 10;
 
-  logic      [  LOOP_TYPES-1:0]                   cfg_enable;
-  logic      [  LOOP_TYPES-1:0]                   cfg_hold;
-  logic      [  LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_acq;
-  logic      [  LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_track;
-  logic      [LOCK_COUNT_W-1:0]                   cfg_block_steps;
-  logic      [LOCK_COUNT_W-1:0]                   cfg_balance;
-  logic      [  LOOP_TYPES-1:0][ DWELL_CFG_W-1:0] cfg_dwell;
-  logic      [CHANGE_COUNT_W-1:0]                 cfg_change_length;
-  logic      [CHANGE_COUNT_W-1:0]                 cfg_change_bound;
-  logic      [CENTRE_BAND_W-1:0]                  cfg_gain_band;
-  logic      [CENTRE_BAND_W-1:0]                  cfg_skew_band;
-  logic      [LOCK_COUNT_W-1:0]                   cfg_alternations;
-  logic      [LOCK_COUNT_W-1:0]                   cfg_runaway;
-  logic      [       COEFS-1:0][STORE_DATA_W-1:0] store_step_coef;
-  logic      [       COEFS-1:0][STORE_DATA_W-1:0] store_step_snap;
+  logic      [    LOOP_TYPES-1:0]                   cfg_enable;
+  logic      [    LOOP_TYPES-1:0]                   cfg_hold;
+  logic      [    LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_acq;
+  logic      [    LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_track;
+  logic      [  LOCK_COUNT_W-1:0]                   cfg_block_steps;
+  logic      [  LOCK_COUNT_W-1:0]                   cfg_balance;
+  logic      [    LOOP_TYPES-1:0][ DWELL_CFG_W-1:0] cfg_dwell;
+  logic      [CHANGE_COUNT_W-1:0]                   cfg_change_length;
+  logic      [CHANGE_COUNT_W-1:0]                   cfg_change_bound;
+  logic      [ CENTRE_BAND_W-1:0]                   cfg_gain_band;
+  logic      [ CENTRE_BAND_W-1:0]                   cfg_skew_band;
+  logic      [  LOCK_COUNT_W-1:0]                   cfg_alternations;
+  logic      [  LOCK_COUNT_W-1:0]                   cfg_runaway;
+  logic      [         COEFS-1:0][STORE_DATA_W-1:0] store_step_coef;
+  logic      [         COEFS-1:0][STORE_DATA_W-1:0] store_step_snap;
 
-  logic      [  LOOP_TYPES-1:0]                   vote_step_close;
-  sum_sign_e [   DECISIONS-1:0]                   vote_step_sign;
-  logic      [  LOOP_TYPES-1:0]                   vote_step_clear;
-  logic                                           step_vote_done;
+  logic      [    LOOP_TYPES-1:0]                   vote_step_close;
+  sum_sign_e [     DECISIONS-1:0]                   vote_step_sign;
+  logic      [    LOOP_TYPES-1:0]                   vote_step_clear;
+  logic                                             step_vote_done;
 
   // Loop control
   assign cfg_enable = store_lms_word[WORD_LOOP_CTRL][LOOP_CTRL_ENABLE_LSB+:LOOP_TYPES]
@@ -68,8 +68,7 @@ module elb_lms
   end
 
   // Change detection and centring
-  assign cfg_change_length =
-      store_lms_word[WORD_CHANGE_CFG][CHANGE_CFG_LENGTH_LSB+:CHANGE_COUNT_W];
+  assign cfg_change_length = store_lms_word[WORD_CHANGE_CFG][CHANGE_CFG_LENGTH_LSB+:CHANGE_COUNT_W];
   assign cfg_change_bound = store_lms_word[WORD_CHANGE_CFG][CHANGE_CFG_BOUND_LSB+:CHANGE_COUNT_W];
   assign cfg_gain_band = store_lms_word[WORD_CENTRE_CFG][CENTRE_CFG_GAIN_LSB+:CENTRE_BAND_W];
   assign cfg_skew_band = store_lms_word[WORD_CENTRE_CFG][CENTRE_CFG_SKEW_LSB+:CENTRE_BAND_W];

@@ -5,19 +5,19 @@ module elb_lms_centre
     parameter variant_e    VARIANT = VARIANT_GOS,
     parameter int unsigned SHIFT_W = 4
 ) (
-    input  logic                                                 clk,
-    input  logic      [           2:0]                           rst_n,
-    input  logic                                                 vote_centre_close,
-    input  gain_t     [     SUBADCS-1:0]                         store_centre_gain,
-    input  skew_t     [     SUBADCS-1:0]                         store_centre_skew,
-    input  logic      [CENTRE_BAND_W-1:0]                        cfg_gain_band,
-    input  logic      [CENTRE_BAND_W-1:0]                        cfg_skew_band,
-    input  logic      [     SUBADCS-1:1][EXPONENT_W-1:0]         coef_centre_gain_exponent,
-    input  logic      [     SUBADCS-1:1][EXPONENT_W-1:0]         coef_centre_skew_exponent,
-    output sum_sign_e                                            centre_step_gain_dir,
-    output sum_sign_e                                            centre_step_skew_dir,
-    output logic      [     SHIFT_W-1:0]                         centre_step_gain_shift,
-    output logic      [     SHIFT_W-1:0]                         centre_step_skew_shift
+    input  logic                                          clk,
+    input  logic      [              2:0]                 rst_n,
+    input  logic                                          vote_centre_close,
+    input  gain_t     [      SUBADCS-1:0]                 store_centre_gain,
+    input  skew_t     [      SUBADCS-1:0]                 store_centre_skew,
+    input  logic      [CENTRE_BAND_W-1:0]                 cfg_gain_band,
+    input  logic      [CENTRE_BAND_W-1:0]                 cfg_skew_band,
+    input  logic      [      SUBADCS-1:1][EXPONENT_W-1:0] coef_centre_gain_exponent,
+    input  logic      [      SUBADCS-1:1][EXPONENT_W-1:0] coef_centre_skew_exponent,
+    output sum_sign_e                                     centre_step_gain_dir,
+    output sum_sign_e                                     centre_step_skew_dir,
+    output logic      [      SHIFT_W-1:0]                 centre_step_gain_shift,
+    output logic      [      SHIFT_W-1:0]                 centre_step_skew_shift
 );
 
   localparam int unsigned SUB_W = $clog2(SUBADCS);
@@ -30,10 +30,10 @@ module elb_lms_centre
       SHIFT_W'(STEP_UNIT_SHIFT - LOOP_ACQ_RESET[LOOP_SKEW*LOOP_EXP_FIELD_W+:EXPONENT_W]);
 
   typedef struct packed {
-    sum_sign_e            gain_dir;
-    sum_sign_e            skew_dir;
-    logic [SHIFT_W-1:0]   gain_shift;
-    logic [SHIFT_W-1:0]   skew_shift;
+    sum_sign_e          gain_dir;
+    sum_sign_e          skew_dir;
+    logic [SHIFT_W-1:0] gain_shift;
+    logic [SHIFT_W-1:0] skew_shift;
   } centre_t;
 
   localparam centre_t CENTRE_RESET = '{
@@ -43,10 +43,10 @@ module elb_lms_centre
       skew_shift: SKEW_SHIFT_RESET
   };
 
-  centre_t                          centre_d;
-  centre_t                          centre_q;
-  logic signed [GAIN_DEV_W-1:0]     gain_deviation;
-  logic signed [SKEW_DEV_W-1:0]     skew_deviation;
+  centre_t                      centre_d;
+  centre_t                      centre_q;
+  logic signed [GAIN_DEV_W-1:0] gain_deviation;
+  logic signed [SKEW_DEV_W-1:0] skew_deviation;
 
   // Above the band steps down, below minus the band steps up
   function automatic sum_sign_e band_dir(input logic signed [GAIN_DEV_W-1:0] deviation,

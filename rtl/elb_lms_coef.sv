@@ -8,15 +8,15 @@
 module elb_lms_coef
   import elb_pkg::*;
 #(
-    parameter int unsigned           SHIFT_W   = 4,
-    parameter logic [EXPONENT_W-1:0] ACQ_RESET = EXPONENT_W'(EXPONENT_MIN)
+    parameter int unsigned                  SHIFT_W   = 4,
+    parameter logic        [EXPONENT_W-1:0] ACQ_RESET = EXPONENT_W'(EXPONENT_MIN)
 ) (
-    input  logic                         clk,
-    input  logic      [           2:0]   rst_n,
-    input  logic                         slot_coef_step,
-    input  logic                         slot_coef_up,
-    input  logic                         slot_coef_clamped,
-    input  logic                         step_coef_reset,
+    input  logic                           clk,
+    input  logic      [               2:0] rst_n,
+    input  logic                           slot_coef_step,
+    input  logic                           slot_coef_up,
+    input  logic                           slot_coef_clamped,
+    input  logic                           step_coef_reset,
     input  logic      [    EXPONENT_W-1:0] cfg_acq,
     input  logic      [    EXPONENT_W-1:0] cfg_track,
     input  logic      [   DWELL_CFG_W-1:0] cfg_dwell,
@@ -27,13 +27,13 @@ module elb_lms_coef
     input  logic      [  LOCK_COUNT_W-1:0] cfg_alternations,
     input  logic      [  LOCK_COUNT_W-1:0] cfg_runaway,
     output logic      [       SHIFT_W-1:0] coef_slot_shift,
-    output logic                         coef_slot_runaway_armed,
-    output logic                         coef_slot_due_up,
-    output logic                         coef_slot_due_down,
-    output logic                         coef_slot_drop_up,
-    output logic                         coef_slot_drop_down,
+    output logic                           coef_slot_runaway_armed,
+    output logic                           coef_slot_due_up,
+    output logic                           coef_slot_due_down,
+    output logic                           coef_slot_drop_up,
+    output logic                           coef_slot_drop_down,
     output logic      [    EXPONENT_W-1:0] coef_exponent,
-    output coef_fsm_t                    coef_state
+    output coef_fsm_t                      coef_state
 );
 
   localparam int unsigned SUM_W = EXPONENT_W + 1;
@@ -46,28 +46,28 @@ module elb_lms_coef
   localparam logic [LOCK_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [DROP_COUNT_FIELD_W-1:0] DROPS_MAX = '1;
 
-  coef_fsm_t                        state_q;
-  coef_fsm_t                        state_free;
-  coef_fsm_t                        state_clamped;
-  coef_fsm_t                        state_step;
-  coef_fsm_t                        state_d;
-  logic                             state_en;
-  logic      [       SHIFT_W-1:0]   shift_d;
+  coef_fsm_t                          state_q;
+  coef_fsm_t                          state_free;
+  coef_fsm_t                          state_clamped;
+  coef_fsm_t                          state_step;
+  coef_fsm_t                          state_d;
+  logic                               state_en;
+  logic      [           SHIFT_W-1:0] shift_d;
 
-  coef_fsm_t [    DIRECTIONS-1:0]   state_dir;
-  logic      [    DIRECTIONS-1:0]   due_dir;
-  logic      [    DIRECTIONS-1:0]   drop_dir;
-  logic      [  LOCK_COUNT_W-1:0]   alt_run_inc;
-  logic      [  LOCK_COUNT_W-1:0]   clamp_run_inc;
-  logic      [  LOCK_STEPS_W-1:0]   lock_steps_next;
-  logic                             lock_end;
-  logic      [CHANGE_STEPS_W-1:0]   change_steps_next;
-  logic                             change_end;
-  logic      [   SUM_W-1:0]         acq_plus_gear;
-  logic                             gear_room;
-  logic      [  DWELL_NEXT_W-1:0]   dwell_next;
-  logic      [  DWELL_NEXT_W-1:0]   dwell_limit;
-  logic                             dwell_done;
+  coef_fsm_t [        DIRECTIONS-1:0] state_dir;
+  logic      [        DIRECTIONS-1:0] due_dir;
+  logic      [        DIRECTIONS-1:0] drop_dir;
+  logic      [      LOCK_COUNT_W-1:0] alt_run_inc;
+  logic      [      LOCK_COUNT_W-1:0] clamp_run_inc;
+  logic      [      LOCK_STEPS_W-1:0] lock_steps_next;
+  logic                               lock_end;
+  logic      [    CHANGE_STEPS_W-1:0] change_steps_next;
+  logic                               change_end;
+  logic      [             SUM_W-1:0] acq_plus_gear;
+  logic                               gear_room;
+  logic      [      DWELL_NEXT_W-1:0] dwell_next;
+  logic      [      DWELL_NEXT_W-1:0] dwell_limit;
+  logic                               dwell_done;
   logic      [DROP_COUNT_FIELD_W-1:0] drops_inc;
 
   // n = max(a, min(a + gear, t))
@@ -114,13 +114,13 @@ module elb_lms_coef
   for (genvar dir = 0; dir < DIRECTIONS; dir++) begin : gen_dir
     localparam logic UP = dir != 0;
 
-    logic        [  LOCK_COUNT_W-1:0] alt_run_next;
-    logic signed [         NET_W-1:0] lock_net_next;
-    logic        [         NET_W-1:0] lock_net_abs;
-    logic signed [  CHANGE_NET_W-1:0] change_net_next;
-    logic                             lock_pass;
-    logic                             lock_declared;
-    logic                             drop;
+    logic        [LOCK_COUNT_W-1:0] alt_run_next;
+    logic signed [       NET_W-1:0] lock_net_next;
+    logic        [       NET_W-1:0] lock_net_abs;
+    logic signed [CHANGE_NET_W-1:0] change_net_next;
+    logic                           lock_pass;
+    logic                           lock_declared;
+    logic                           drop;
 
     assign alt_run_next = ((state_q.alt_run == '0) || (state_q.last_up == UP)) ? COUNT_ONE
                                                                               : alt_run_inc;
@@ -132,8 +132,9 @@ module elb_lms_coef
 
     assign change_net_next = UP ? state_q.change_net + CHANGE_NET_W'(1)
                                 : state_q.change_net - CHANGE_NET_W'(1);
-    assign drop = (state_q.state == COEF_LOCKED) && change_end
-               && (magnitude(change_net_next) > CHANGE_NET_W'(cfg_change_bound));
+    assign drop = (state_q.state == COEF_LOCKED) && change_end && (magnitude(
+        change_net_next
+    ) > CHANGE_NET_W'(cfg_change_bound));
 
     always_comb begin
       state_dir[dir]            = state_q;

@@ -162,100 +162,100 @@ module elb_lms_step
 
   localparam seq_t SEQ_RESET = '{pending: '0, select: '0, snap_phase: 1'b0};
 
-  seq_t                                        seq_q;
-  seq_t                                        seq_d;
+  seq_t                                         seq_q;
+  seq_t                                         seq_d;
 
   // Slot position
-  slots_t                                      close_slots;
-  slots_t                                      select_hold;
-  slots_t                                      select_next;
-  slots_t                                      pending_rest;
-  logic      [       COEFS-1:0]                coef_select;
-  logic      [       COEFS-1:0]                decision_select;
-  logic      [  LOOP_TYPES-1:0]                slot_type_select;
-  logic                                        slot_active;
-  logic                                        slot_centring_now;
-  logic                                        slot_last;
+  slots_t                                       close_slots;
+  slots_t                                       select_hold;
+  slots_t                                       select_next;
+  slots_t                                       pending_rest;
+  logic      [       COEFS-1:0]                 coef_select;
+  logic      [       COEFS-1:0]                 decision_select;
+  logic      [  LOOP_TYPES-1:0]                 slot_type_select;
+  logic                                         slot_active;
+  logic                                         slot_centring_now;
+  logic                                         slot_last;
 
   // The entries of g_0, s_0 and the skews of GO are constants. The full states and the step and
   // reset strobes are also read by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  sum_sign_e [       COEFS-1:0]                decision_dir;
-  logic      [       COEFS-1:0][SHIFT_W-1:0]   decision_shift;
-  coef_fsm_t [       COEFS-1:0]                coef_state;
-  logic      [       COEFS-1:0]                coef_step;
-  logic      [       COEFS-1:0]                coef_reset;
-  logic      [       COEFS-1:0]                coef_locked;
+  sum_sign_e [       COEFS-1:0]                 decision_dir;
+  logic      [       COEFS-1:0][   SHIFT_W-1:0] decision_shift;
+  coef_fsm_t [       COEFS-1:0]                 coef_state;
+  logic      [       COEFS-1:0]                 coef_step;
+  logic      [       COEFS-1:0]                 coef_reset;
+  logic      [       COEFS-1:0]                 coef_locked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Directions and step sizes
-  sum_sign_e [       COEFS-1:0]                coef_dir;
-  logic      [       COEFS-1:0][SHIFT_W-1:0]   coef_shift;
-  sum_sign_e                                   gain_centre_dir;
-  sum_sign_e                                   skew_centre_dir;
-  logic      [     SHIFT_W-1:0]                gain_centre_shift;
-  logic      [     SHIFT_W-1:0]                skew_centre_shift;
+  sum_sign_e [       COEFS-1:0]                 coef_dir;
+  logic      [       COEFS-1:0][   SHIFT_W-1:0] coef_shift;
+  sum_sign_e                                    gain_centre_dir;
+  sum_sign_e                                    skew_centre_dir;
+  logic      [     SHIFT_W-1:0]                 gain_centre_shift;
+  logic      [     SHIFT_W-1:0]                 skew_centre_shift;
   logic      [     SUBADCS-1:1][EXPONENT_W-1:0] gain_exponent;
   logic      [     SUBADCS-1:1][EXPONENT_W-1:0] skew_exponent;
-  sum_sign_e                                   slot_dir;
-  logic                                        slot_up;
-  logic                                        slot_zero;
-  logic                                        slot_idle;
+  sum_sign_e                                    slot_dir;
+  logic                                         slot_up;
+  logic                                         slot_zero;
+  logic                                         slot_idle;
 
   // Loop states
   logic      [       COEFS-1:0][EXPONENT_W-1:0] coef_exponent;
-  logic      [       COEFS-1:0]                coef_runaway_armed;
-  logic      [       COEFS-1:0]                coef_due_up;
-  logic      [       COEFS-1:0]                coef_due_down;
-  logic      [       COEFS-1:0]                coef_drop_up;
-  logic      [       COEFS-1:0]                coef_drop_down;
+  logic      [       COEFS-1:0]                 coef_runaway_armed;
+  logic      [       COEFS-1:0]                 coef_due_up;
+  logic      [       COEFS-1:0]                 coef_due_down;
+  logic      [       COEFS-1:0]                 coef_drop_up;
+  logic      [       COEFS-1:0]                 coef_drop_down;
 
   // Slot arithmetic
-  value_t    [       COEFS-1:0]                snap_value;
-  logic      [STORE_DATA_W-1:0]                slot_word;
-  value_t                                      slot_value;
-  value_t                                      slot_snap;
-  logic      [     SHIFT_W-1:0]                slot_shift;
-  logic      [     VALUE_W-1:0]                slot_step_mask;
-  value_t                                      slot_low;
-  value_t                                      slot_high;
-  logic      [       COEFS-1:0]                coef_high;
-  logic      [       COEFS-1:0]                coef_low;
-  logic      [       COEFS-1:0]                coef_clamped;
-  logic                                        slot_runaway_armed;
-  logic                                        slot_due_up;
-  logic                                        slot_due_down;
-  logic                                        slot_drop_up;
-  logic                                        slot_drop_down;
-  value_t                                      up_value;
-  value_t                                      down_value;
-  logic                                        slot_high_hit;
-  value_t                                      stepped_value;
-  value_t                                      clamp_value;
-  value_t                                      snap_result;
-  value_t                                      step_result;
-  logic                                        slot_clamped;
-  logic                                        slot_runaway;
-  logic                                        slot_snap_due;
-  logic                                        slot_drop;
-  logic      [STORE_ADDR_W-1:0]                slot_coef_index;
-  logic      [STORE_ADDR_W-1:0]                slot_snap_index;
+  value_t    [       COEFS-1:0]                 snap_value;
+  logic      [STORE_DATA_W-1:0]                 slot_word;
+  value_t                                       slot_value;
+  value_t                                       slot_snap;
+  logic      [     SHIFT_W-1:0]                 slot_shift;
+  logic      [     VALUE_W-1:0]                 slot_step_mask;
+  value_t                                       slot_low;
+  value_t                                       slot_high;
+  logic      [       COEFS-1:0]                 coef_high;
+  logic      [       COEFS-1:0]                 coef_low;
+  logic      [       COEFS-1:0]                 coef_clamped;
+  logic                                         slot_runaway_armed;
+  logic                                         slot_due_up;
+  logic                                         slot_due_down;
+  logic                                         slot_drop_up;
+  logic                                         slot_drop_down;
+  value_t                                       up_value;
+  value_t                                       down_value;
+  logic                                         slot_high_hit;
+  value_t                                       stepped_value;
+  value_t                                       clamp_value;
+  value_t                                       snap_result;
+  value_t                                       step_result;
+  logic                                         slot_clamped;
+  logic                                         slot_runaway;
+  logic                                         slot_snap_due;
+  logic                                         slot_drop;
+  logic      [STORE_ADDR_W-1:0]                 slot_coef_index;
+  logic      [STORE_ADDR_W-1:0]                 slot_snap_index;
 
   // Port outcome
-  logic                                        slot_granted;
-  logic                                        slot_lost;
-  logic                                        slot_stepped;
-  logic                                        slot_decided;
-  logic                                        slot_end;
-  logic                                        snap_next;
+  logic                                         slot_granted;
+  logic                                         slot_lost;
+  logic                                         slot_stepped;
+  logic                                         slot_decided;
+  logic                                         slot_end;
+  logic                                         snap_next;
 
   typedef struct packed {
     logic runaway;
     logic drop;
   } step_events_t;
 
-  step_events_t                                events_d;
-  step_events_t                                events_q;
+  step_events_t events_d;
+  step_events_t events_q;
 
   function automatic sum_sign_e negate(input sum_sign_e sign);
     case (sign)
@@ -367,29 +367,29 @@ module elb_lms_step
       .VARIANT(VARIANT),
       .SHIFT_W(SHIFT_W)
   ) u_centre (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .vote_centre_close        (|(vote_step_close & USED_TYPE_MASK)),
-      .store_centre_gain        ({
+      .clk(clk),
+      .rst_n(rst_n),
+      .vote_centre_close(|(vote_step_close & USED_TYPE_MASK)),
+      .store_centre_gain({
         gain_t'(store_step_coef[COEF_GAIN0+3][GAIN_W-1:0]),
         gain_t'(store_step_coef[COEF_GAIN0+2][GAIN_W-1:0]),
         gain_t'(store_step_coef[COEF_GAIN0+1][GAIN_W-1:0]),
         gain_t'(store_step_coef[COEF_GAIN0][GAIN_W-1:0])
       }),
-      .store_centre_skew        ({
+      .store_centre_skew({
         skew_t'(store_step_coef[COEF_SKEW0+3][SKEW_W-1:0]),
         skew_t'(store_step_coef[COEF_SKEW0+2][SKEW_W-1:0]),
         skew_t'(store_step_coef[COEF_SKEW0+1][SKEW_W-1:0]),
         skew_t'(store_step_coef[COEF_SKEW0][SKEW_W-1:0])
       }),
-      .cfg_gain_band            (cfg_gain_band),
-      .cfg_skew_band            (cfg_skew_band),
+      .cfg_gain_band(cfg_gain_band),
+      .cfg_skew_band(cfg_skew_band),
       .coef_centre_gain_exponent(gain_exponent),
       .coef_centre_skew_exponent(skew_exponent),
-      .centre_step_gain_dir     (gain_centre_dir),
-      .centre_step_skew_dir     (skew_centre_dir),
-      .centre_step_gain_shift   (gain_centre_shift),
-      .centre_step_skew_shift   (skew_centre_shift)
+      .centre_step_gain_dir(gain_centre_dir),
+      .centre_step_skew_dir(skew_centre_dir),
+      .centre_step_gain_shift(gain_centre_shift),
+      .centre_step_skew_shift(skew_centre_shift)
   );
 
   // Decision directions: a positive skew sum lowers s_k

@@ -254,17 +254,17 @@ package elb_pkg;
 
   // Loop state of one decision-driven coefficient
   typedef struct packed {
-    coef_state_e                     state;
-    logic [GEAR_W-1:0]               gear;
-    logic                            last_up;
-    logic [LOCK_COUNT_W-1:0]         alt_run;
-    logic [LOCK_COUNT_W-1:0]         clamp_run;
-    logic [LOCK_COUNT_W-1:0]         lock_steps;
-    logic signed [NET_W-1:0]         lock_net;
-    logic [DWELL_W-1:0]              dwell;
-    logic [CHANGE_COUNT_W-1:0]       change_steps;
-    logic signed [CHANGE_NET_W-1:0]  change_net;
-    logic [DROP_COUNT_FIELD_W-1:0]   drops;
+    coef_state_e                    state;
+    logic [GEAR_W-1:0]              gear;
+    logic                           last_up;
+    logic [LOCK_COUNT_W-1:0]        alt_run;
+    logic [LOCK_COUNT_W-1:0]        clamp_run;
+    logic [LOCK_COUNT_W-1:0]        lock_steps;
+    logic signed [NET_W-1:0]        lock_net;
+    logic [DWELL_W-1:0]             dwell;
+    logic [CHANGE_COUNT_W-1:0]      change_steps;
+    logic signed [CHANGE_NET_W-1:0] change_net;
+    logic [DROP_COUNT_FIELD_W-1:0]  drops;
   } coef_fsm_t;
 
   localparam coef_fsm_t COEF_FSM_RESET = '{
@@ -295,11 +295,11 @@ package elb_pkg;
   localparam int unsigned GEAR_DWELL_FIELD_W = 18;
 
   typedef struct packed {
-    logic [1:0]                      reserved_high;
-    logic [GEAR_DWELL_FIELD_W-1:0]   dwell;
-    logic [3:0]                      reserved_low;
-    logic [DROP_COUNT_FIELD_W-1:0]   drops;
-    logic [GEAR_W-1:0]               gear;
+    logic [1:0]                    reserved_high;
+    logic [GEAR_DWELL_FIELD_W-1:0] dwell;
+    logic [3:0]                    reserved_low;
+    logic [DROP_COUNT_FIELD_W-1:0] drops;
+    logic [GEAR_W-1:0]             gear;
   } coef_gear_t;
 
   // FRAME_CFG fields

@@ -202,7 +202,7 @@ module elb_reg_bridge
   end
 
   assign loop_state_index = LOOP_STATE_INDEX_W'(word_addr - REG_LOOP_STATE0[APB_ADDR_W-1:2]);
-  assign loop_gear_index = LOOP_STATE_INDEX_W'(word_addr - REG_LOOP_GEAR0[APB_ADDR_W-1:2]);
+  assign loop_gear_index  = LOOP_STATE_INDEX_W'(word_addr - REG_LOOP_GEAR0[APB_ADDR_W-1:2]);
 
   always_comb begin
     case (word_addr)

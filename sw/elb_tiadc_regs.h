@@ -28,6 +28,9 @@
 #define ELB_MON_CFG                 0x178u
 #define ELB_MON_LEVEL               0x17Cu
 #define ELB_MON_OVR                 0x180u
+#define ELB_DWELL_CFG               0x184u
+#define ELB_CHANGE_CFG              0x188u
+#define ELB_CENTRE_CFG              0x18Cu
 #define ELB_OVR_CAPTURE             0x200u
 #define ELB_FRAME_STATUS            0x204u
 #define ELB_DROP_COUNT              0x208u
@@ -38,6 +41,7 @@
 #define ELB_MON_STUCK23             0x21Cu
 #define ELB_MON_MISSING             0x220u
 #define ELB_LOOP_STATE(c)           (0x240u + 4u * (uint32_t)(c))
+#define ELB_LOOP_GEAR(c)            (0x280u + 4u * (uint32_t)(c))
 
 #define ELB_SUBADCS                 4u
 
@@ -59,9 +63,10 @@
 #define ELB_ALARM_MISSING           (1u << 8)
 #define ELB_ALARM_RUNAWAY           (1u << 9)
 #define ELB_ALARM_TMR               (1u << 10)
-#define ELB_ALARM_ALL               0x000007FFu
+#define ELB_ALARM_DROP              (1u << 11)
+#define ELB_ALARM_ALL               0x00000FFFu
 #define ELB_ALARM_RESET             0x00000000u
-#define ELB_ALARM_MASK_RESET        0x000007FFu
+#define ELB_ALARM_MASK_RESET        0x00000FFFu
 
 /* STATUS, the same value as the status port */
 #define ELB_STATUS_LEVEL_SHIFT      0u
@@ -158,14 +163,41 @@
 #define ELB_LOOP_EXP_MIN            12u
 #define ELB_LOOP_EXP_MAX            20u
 #define ELB_LOOP_ACQ_RESET          0x000D0C0Cu
-#define ELB_LOOP_TRACK_RESET        0x00100F14u
+#define ELB_LOOP_TRACK_RESET        0x00141414u
 
-/* LOCK_CFG */
+/* LOCK_CFG: lock block N_lock, balance bound B (at most N_lock), alternation count */
 #define ELB_LOCK_CFG_STEPS_SHIFT    0u
+#define ELB_LOCK_CFG_STEPS_MASK     0x000000FFu
 #define ELB_LOCK_CFG_BALANCE_SHIFT  8u
-#define ELB_LOCK_CFG_DROP_SHIFT     16u
+#define ELB_LOCK_CFG_BALANCE_MASK   0x0000FF00u
 #define ELB_LOCK_CFG_ALT_SHIFT      24u
-#define ELB_LOCK_CFG_RESET          0x10180420u
+#define ELB_LOCK_CFG_ALT_MASK       0xFF000000u
+#define ELB_LOCK_CFG_STEPS_MIN      2u
+#define ELB_LOCK_CFG_ALT_MIN        2u
+#define ELB_LOCK_CFG_RESET          0x10000420u
+
+/* DWELL_CFG: dwell D of loop t in steps, gear g held for D << g steps */
+#define ELB_DWELL_SHIFT(t)          (10u * (t))
+#define ELB_DWELL_MASK(t)           (0x3FFu << (10u * (t)))
+#define ELB_DWELL_MIN               1u
+#define ELB_DWELL_MAX               1023u
+#define ELB_DWELL_CFG_RESET         0x0C832080u
+
+/* CHANGE_CFG: change block length C and bound E, 1 <= E < C */
+#define ELB_CHANGE_CFG_LENGTH_SHIFT 0u
+#define ELB_CHANGE_CFG_LENGTH_MASK  0x00000FFFu
+#define ELB_CHANGE_CFG_BOUND_SHIFT  16u
+#define ELB_CHANGE_CFG_BOUND_MASK   0x0FFF0000u
+#define ELB_CHANGE_CFG_LENGTH_MIN   16u
+#define ELB_CHANGE_CFG_LENGTH_MAX   4095u
+#define ELB_CHANGE_CFG_RESET        0x00B00400u
+
+/* CENTRE_CFG: dead bands of the gain and skew sets in raw coefficient units */
+#define ELB_CENTRE_CFG_GAIN_SHIFT   0u
+#define ELB_CENTRE_CFG_GAIN_MASK    0x0000FFFFu
+#define ELB_CENTRE_CFG_SKEW_SHIFT   16u
+#define ELB_CENTRE_CFG_SKEW_MASK    0xFFFF0000u
+#define ELB_CENTRE_CFG_RESET        0x04000400u
 #define ELB_RUNAWAY_CFG_RESET       0x00000008u
 
 /* Monitor configuration */
@@ -194,11 +226,20 @@
 #define ELB_MON_STATUS_MISSING_SHIFT 8u
 #define ELB_MON_STATUS_LEAKY_SHIFT  16u
 
-/* LOOP_STATE(c): c = 0..3 offsets, 4..7 gains, 8..11 skews */
+/* LOOP_STATE(c) and LOOP_GEAR(c): c = 0..3 offsets, 4..7 gains, 8..11 skews. g_0 and s_0
+   (c = 4 and 8) have no loop state and read 0 */
 #define ELB_LOOP_STATE_LOCKED       (1u << 0)
 #define ELB_LOOP_STATE_EXP_SHIFT    8u
 #define ELB_LOOP_STATE_EXP_MASK     0x00001F00u
 #define ELB_LOOP_STATE_ALT_SHIFT    16u
+#define ELB_LOOP_STATE_ALT_MASK     0x00FF0000u
 #define ELB_LOOP_STATE_CLAMP_SHIFT  24u
+#define ELB_LOOP_STATE_CLAMP_MASK   0xFF000000u
+#define ELB_LOOP_GEAR_GEAR_SHIFT    0u
+#define ELB_LOOP_GEAR_GEAR_MASK     0x0000000Fu
+#define ELB_LOOP_GEAR_DROPS_SHIFT   4u
+#define ELB_LOOP_GEAR_DROPS_MASK    0x000000F0u
+#define ELB_LOOP_GEAR_DWELL_SHIFT   12u
+#define ELB_LOOP_GEAR_DWELL_MASK    0x3FFFF000u
 
 #endif /* ELB_TIADC_REGS_H */

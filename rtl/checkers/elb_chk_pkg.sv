@@ -20,13 +20,21 @@ package elb_chk_pkg;
         return 1'b1;
       end
       STORE_ADDR_W'(WORD_LOCK_CFG):
-      return data[7:0] >= 2 && data[15:8] <= data[23:16] && data[23:16] < data[7:0]
-          && data[31:24] >= 2;
+      return data[7:0] >= 2 && data[15:8] <= data[7:0] && data[31:24] >= 2;
       STORE_ADDR_W'(WORD_RUNAWAY_CFG): return data[7:0] >= 1;
       STORE_ADDR_W'(WORD_MON_CFG):
       return data[3:0] >= 4 && data[3:0] <= 8 && data[11:8] >= 8 && data[23:16] >= 1;
       STORE_ADDR_W'(WORD_MON_LEVEL): return data[23:16] >= 1;
       STORE_ADDR_W'(WORD_MON_OVR): return data[7:0] >= 1 && data[31:16] != 0;
+      STORE_ADDR_W'(WORD_DWELL_CFG): begin
+        for (int unsigned field = 0; field < 3; field++) begin
+          if (data[10*field+:10] == 0) return 1'b0;
+        end
+        return 1'b1;
+      end
+      STORE_ADDR_W'(WORD_CHANGE_CFG):
+      return data[11:0] >= 16 && data[27:16] >= 1 && data[27:16] < data[11:0];
+      STORE_ADDR_W'(WORD_CENTRE_CFG): return 1'b1;
       default: begin
         if (group % 3 == 0) begin
           return data <= 32'd1111490 && data >= 32'd985662;

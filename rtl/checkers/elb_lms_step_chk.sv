@@ -6,44 +6,44 @@ module elb_lms_step_chk
     parameter int unsigned VALUE_W = GAIN_W + 2,
     parameter int unsigned SLOTS   = 18
 ) (
-    input logic                                                 clk,
-    input logic         [               2:0]                    rst_n,
-    input logic         [    LOOP_TYPES-1:0]                    vote_step_close,
-    input logic         [    LOOP_TYPES-1:0]                    vote_step_clear,
-    input logic                                                 step_vote_done,
-    input logic         [    LOOP_TYPES-1:0]                    cfg_enable,
-    input logic         [    LOOP_TYPES-1:0][   EXPONENT_W-1:0] cfg_acq,
-    input logic         [    LOOP_TYPES-1:0][   EXPONENT_W-1:0] cfg_track,
-    input logic         [    LOOP_TYPES-1:0][  DWELL_CFG_W-1:0] cfg_dwell,
-    input logic         [CHANGE_COUNT_W-1:0]                    cfg_change_length,
-    input logic                                                 step_store_valid,
-    input logic         [  STORE_ADDR_W-1:0]                    step_store_index,
-    input logic         [  STORE_DATA_W-1:0]                    step_store_data,
-    input logic                                                 store_step_grant,
-    input logic                                                 store_write_valid,
-    input logic         [  STORE_ADDR_W-1:0]                    store_write_index,
-    input logic         [               1:0]                    store_write_source,
-    input coef_status_t [         COEFS-1:0]                    step_coef_status,
-    input coef_gear_t   [         COEFS-1:0]                    step_coef_gear,
-    input logic         [    LOOP_TYPES-1:0]                    step_loop_lock,
-    input logic                                                 step_runaway_event,
-    input logic                                                 step_drop_event,
-    input logic         [         SLOTS-1:0]                    seq_pending,
-    input logic         [         SLOTS-1:0]                    seq_select,
-    input logic                                                 seq_snap_phase,
-    input logic                                                 slot_active,
-    input logic                                                 slot_idle,
-    input logic                                                 slot_stepped,
-    input logic                                                 slot_decided,
-    input logic                                                 slot_centring,
-    input logic                                                 slot_clamped,
-    input logic                                                 slot_runaway,
-    input logic                                                 slot_drop,
-    input logic signed  [       VALUE_W-1:0]                    slot_value,
-    input logic         [         COEFS-1:0][ STORE_DATA_W-1:0] store_step_coef,
-    input logic         [         COEFS-1:0]                    coef_step,
-    input logic         [         COEFS-1:0]                    coef_reset,
-    input coef_fsm_t    [         COEFS-1:0]                    coef_state
+    input logic                                                clk,
+    input logic         [               2:0]                   rst_n,
+    input logic         [    LOOP_TYPES-1:0]                   vote_step_close,
+    input logic         [    LOOP_TYPES-1:0]                   vote_step_clear,
+    input logic                                                step_vote_done,
+    input logic         [    LOOP_TYPES-1:0]                   cfg_enable,
+    input logic         [    LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_acq,
+    input logic         [    LOOP_TYPES-1:0][  EXPONENT_W-1:0] cfg_track,
+    input logic         [    LOOP_TYPES-1:0][ DWELL_CFG_W-1:0] cfg_dwell,
+    input logic         [CHANGE_COUNT_W-1:0]                   cfg_change_length,
+    input logic                                                step_store_valid,
+    input logic         [  STORE_ADDR_W-1:0]                   step_store_index,
+    input logic         [  STORE_DATA_W-1:0]                   step_store_data,
+    input logic                                                store_step_grant,
+    input logic                                                store_write_valid,
+    input logic         [  STORE_ADDR_W-1:0]                   store_write_index,
+    input logic         [               1:0]                   store_write_source,
+    input coef_status_t [         COEFS-1:0]                   step_coef_status,
+    input coef_gear_t   [         COEFS-1:0]                   step_coef_gear,
+    input logic         [    LOOP_TYPES-1:0]                   step_loop_lock,
+    input logic                                                step_runaway_event,
+    input logic                                                step_drop_event,
+    input logic         [         SLOTS-1:0]                   seq_pending,
+    input logic         [         SLOTS-1:0]                   seq_select,
+    input logic                                                seq_snap_phase,
+    input logic                                                slot_active,
+    input logic                                                slot_idle,
+    input logic                                                slot_stepped,
+    input logic                                                slot_decided,
+    input logic                                                slot_centring,
+    input logic                                                slot_clamped,
+    input logic                                                slot_runaway,
+    input logic                                                slot_drop,
+    input logic signed  [       VALUE_W-1:0]                   slot_value,
+    input logic         [         COEFS-1:0][STORE_DATA_W-1:0] store_step_coef,
+    input logic         [         COEFS-1:0]                   coef_step,
+    input logic         [         COEFS-1:0]                   coef_reset,
+    input coef_fsm_t    [         COEFS-1:0]                   coef_state
 );
 
   localparam bit HAS_SKEW = VARIANT == VARIANT_GOS;
@@ -102,8 +102,11 @@ module elb_lms_step_chk
 
   a_centring_writes_gain_or_skew :
   assert property (@(posedge clk) disable iff (!active)
-      slot_centring && step_store_valid |-> coef_word(step_store_index)
-      && word_kind(step_store_index) != KIND_OFFSET);
+      slot_centring && step_store_valid |-> coef_word(
+      step_store_index
+  ) && word_kind(
+      step_store_index
+  ) != KIND_OFFSET);
 
   a_centring_no_runaway_or_drop :
   assert property (@(posedge clk) disable iff (!active)
@@ -231,10 +234,10 @@ module elb_lms_step_chk
       a_stateless_never_steps :
       assert property (@(posedge clk) disable iff (!active) !coef_step[coef]);
     end else begin : gen_state
-      coef_fsm_t                 state;
-      logic      [GEAR_W:0]      acq_plus_gear;
-      logic      [DWELL_W+7:0]   dwell_limit;
-      logic                      drop_step;
+      coef_fsm_t               state;
+      logic      [   GEAR_W:0] acq_plus_gear;
+      logic      [DWELL_W+7:0] dwell_limit;
+      logic                    drop_step;
 
       assign state = coef_state[coef];
       assign acq_plus_gear = (GEAR_W + 1)'(cfg_acq[LOOP_TYPE]) + (GEAR_W + 1)'(state.gear);
@@ -326,8 +329,7 @@ module elb_lms_step_chk
       ) - GEAR_W'(1));
 
       a_drop_counted :
-      assert property (@(posedge clk) disable iff (!active)
-          drop_step |=> state.drops == (($past(
+      assert property (@(posedge clk) disable iff (!active) drop_step |=> state.drops == (($past(
           state.drops
       ) == '1) ? '1 : $past(
           state.drops

@@ -36,11 +36,14 @@ module elb_tmr_store_chk
       24: return data & 32'hFFFF_003F;
       25: return data & ((VARIANT == VARIANT_GOS) ? 32'h0000_0707 : 32'h0000_0303);
       26, 27: return data & 32'h001F_1F1F;
-      28: return data;
+      28: return data & 32'hFF00_FFFF;
       29: return data & 32'h0000_00FF;
       30: return data & 32'h00FF_0F0F;
       31: return data & 32'h00FF_07FF;
       32: return data & 32'hFFFF_00FF;
+      33: return data & 32'h3FFF_FFFF;
+      34: return data & 32'h0FFF_0FFF;
+      35: return data & ((VARIANT == VARIANT_GOS) ? 32'hFFFF_FFFF : 32'h0000_FFFF);
       default: begin
         if (group % 3 == 0) return {11'd0, data[20:0]};
         else if (group % 3 == 1) return {{15{data[16]}}, data[16:0]};
