@@ -1,4 +1,10 @@
 // Common centring direction and step of the gain and skew sets, registered with the close
+//
+// At a close we sum the deviation of each set from its centre, compare it with the dead band,
+// and take the coarsest exponent in use among the type's decision-driven coefficients as the
+// common step. A set in which any coefficient would end at or beyond a bound after the common
+// step gets no centring in this window. All of it is registered on the close and held for the
+// whole sequence, so every centring slot sees the set as it was before the first slot.
 module elb_lms_centre
   import elb_pkg::*;
 #(
@@ -21,13 +27,18 @@ module elb_lms_centre
 );
 
   localparam int unsigned SUB_W = $clog2(SUBADCS);
-  localparam int unsigned GAIN_DEV_W = GAIN_W + SUB_W + 1;
-  localparam int unsigned SKEW_DEV_W = SKEW_W + SUB_W;
-  localparam logic signed [GAIN_DEV_W-1:0] GAIN_SET_CENTRE = GAIN_DEV_W'(GAIN_ONE) <<< SUB_W;
+  localparam int unsigned VALUE_W = GAIN_W + 2;
+  localparam int unsigned DEVIATION_W = VALUE_W + SUB_W;
+  localparam int unsigned SHIFTS = 1 << SHIFT_W;
   localparam logic [SHIFT_W-1:0] GAIN_SHIFT_RESET =
       SHIFT_W'(STEP_UNIT_SHIFT - LOOP_ACQ_RESET[LOOP_GAIN*LOOP_EXP_FIELD_W+:EXPONENT_W]);
   localparam logic [SHIFT_W-1:0] SKEW_SHIFT_RESET =
       SHIFT_W'(STEP_UNIT_SHIFT - LOOP_ACQ_RESET[LOOP_SKEW*LOOP_EXP_FIELD_W+:EXPONENT_W]);
+
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [DEVIATION_W-1:0] deviation_t;
+  typedef value_t [SUBADCS-1:0] set_t;
+  typedef value_t [SHIFTS-1:0] bound_table_t;
 
   typedef struct packed {
     sum_sign_e          gain_dir;
@@ -43,20 +54,19 @@ module elb_lms_centre
       skew_shift: SKEW_SHIFT_RESET
   };
 
-  centre_t                      centre_d;
-  centre_t                      centre_q;
-  logic signed [GAIN_DEV_W-1:0] gain_deviation;
-  logic signed [SKEW_DEV_W-1:0] skew_deviation;
-
-  // Above the band steps down, below minus the band steps up
-  function automatic sum_sign_e band_dir(input logic signed [GAIN_DEV_W-1:0] deviation,
-                                         input logic [CENTRE_BAND_W-1:0] band);
-    logic signed [GAIN_DEV_W-1:0] limit;
-    limit = GAIN_DEV_W'(band);
-    if (deviation > limit) return SUM_NEGATIVE;
-    else if (deviation < -limit) return SUM_POSITIVE;
-    return SUM_ZERO;
+  // A bound moved back by every possible step, so the check is one compare per coefficient
+  function automatic bound_table_t bound_table(input value_t bound, input logic high);
+    bound_table_t table_value;
+    for (int unsigned shift = 0; shift < SHIFTS; shift++) begin
+      table_value[shift] = high ? bound - (value_t'(1) <<< shift) : bound + (value_t'(1) <<< shift);
+    end
+    return table_value;
   endfunction
+
+  localparam bound_table_t GAIN_HIGH_BOUND = bound_table(VALUE_W'(GAIN_MAX), 1'b1);
+  localparam bound_table_t GAIN_LOW_BOUND = bound_table(VALUE_W'(GAIN_MIN), 1'b0);
+  localparam bound_table_t SKEW_HIGH_BOUND = bound_table(VALUE_W'(SKEW_MAX), 1'b1);
+  localparam bound_table_t SKEW_LOW_BOUND = bound_table(VALUE_W'(SKEW_MIN), 1'b0);
 
   // Coarsest step of three, the smallest exponent
   function automatic logic [SHIFT_W-1:0] coarsest(
@@ -69,32 +79,60 @@ module elb_lms_centre
     return SHIFT_W'(EXPONENT_W'(STEP_UNIT_SHIFT) - smallest);
   endfunction
 
-  // Summed deviations
-  always_comb begin
-    gain_deviation = -GAIN_SET_CENTRE;
+  // Direction from the band, withdrawn when a step that way would reach a bound
+  function automatic sum_sign_e set_dir(input set_t values, input value_t centre,
+                                        input logic [CENTRE_BAND_W-1:0] band,
+                                        input value_t high_bound, input value_t low_bound);
+    deviation_t deviation;
+    deviation_t limit;
+    logic       reach_high;
+    logic       reach_low;
+    deviation  = -(deviation_t'(centre) <<< SUB_W);
+    reach_high = 1'b0;
+    reach_low  = 1'b0;
     for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
-      gain_deviation += GAIN_DEV_W'(store_centre_gain[sub]);
+      deviation += deviation_t'(values[sub]);
+      reach_high |= values[sub] >= high_bound;
+      reach_low |= values[sub] <= low_bound;
     end
+    limit = deviation_t'(band);
+    if (deviation > limit) return reach_low ? SUM_ZERO : SUM_NEGATIVE;
+    else if (deviation < -limit) return reach_high ? SUM_ZERO : SUM_POSITIVE;
+    return SUM_ZERO;
+  endfunction
+
+  centre_t               centre_d;
+  centre_t               centre_q;
+  set_t                  gain_set;
+  set_t                  skew_set;
+  logic    [SHIFT_W-1:0] gain_shift;
+  logic    [SHIFT_W-1:0] skew_shift;
+
+  for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_set
+    assign gain_set[sub] = VALUE_W'(store_centre_gain[sub]);
+    assign skew_set[sub] = VALUE_W'(store_centre_skew[sub]);
   end
 
-  always_comb begin
-    skew_deviation = '0;
-    for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
-      skew_deviation += SKEW_DEV_W'(store_centre_skew[sub]);
-    end
-  end
+  assign gain_shift = coarsest(coef_centre_gain_exponent);
+  assign skew_shift = coarsest(coef_centre_skew_exponent);
 
   always_comb begin
-    centre_d            = CENTRE_RESET;
-    centre_d.gain_dir   = band_dir(gain_deviation, cfg_gain_band);
-    centre_d.gain_shift = coarsest(coef_centre_gain_exponent);
+    centre_d = CENTRE_RESET;
+    centre_d.gain_dir = set_dir(
+      gain_set,
+      VALUE_W'(GAIN_ONE),
+      cfg_gain_band,
+      GAIN_HIGH_BOUND[gain_shift],
+      GAIN_LOW_BOUND[gain_shift]
+    );
+    centre_d.gain_shift = gain_shift;
     if (VARIANT == VARIANT_GOS) begin
-      centre_d.skew_dir   = band_dir(GAIN_DEV_W'(skew_deviation), cfg_skew_band);
-      centre_d.skew_shift = coarsest(coef_centre_skew_exponent);
+      centre_d.skew_dir = set_dir(skew_set, '0, cfg_skew_band, SKEW_HIGH_BOUND[skew_shift],
+                                  SKEW_LOW_BOUND[skew_shift]);
+      centre_d.skew_shift = skew_shift;
     end
   end
 
-  // Held for the whole sequence, so every centring slot sees the set as it was before it
   elb_tmr_reg #(
       .WIDTH      ($bits(centre_t)),
       .RESET_VALUE(CENTRE_RESET)

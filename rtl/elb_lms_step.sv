@@ -108,6 +108,8 @@ module elb_lms_step
   endfunction
 
   localparam slots_t CENTRING_SLOTS = centring_slots();
+  localparam slots_t REFERENCE_SLOTS = (SLOTS'(1) << SLOT_GAIN_CENTRE0)
+                                     | (SLOTS'(1) << SLOT_SKEW_CENTRE0);
   localparam slots_t OFFSET_SLOTS = type_slots(LOOP_OFFSET);
   localparam slots_t GAIN_SLOTS = type_slots(LOOP_GAIN);
   localparam slots_t SKEW_SLOTS = type_slots(LOOP_SKEW);
@@ -175,6 +177,7 @@ module elb_lms_step
   logic      [  LOOP_TYPES-1:0]                 slot_type_select;
   logic                                         slot_active;
   logic                                         slot_centring_now;
+  logic                                         slot_reference;
   logic                                         slot_last;
 
   // The entries of g_0, s_0 and the skews of GO are constants. The full states and the step and
@@ -237,6 +240,11 @@ module elb_lms_step
   logic                                         slot_clamped;
   logic                                         slot_runaway;
   logic                                         slot_snap_due;
+  logic      [       COEFS-1:0]                 coef_at_bound;
+  logic      [  LOOP_TYPES-1:0]                 type_settled;
+  logic                                         reference_locked;
+  logic                                         reference_at_bound;
+  logic                                         reference_snap_due;
   logic                                         slot_drop;
   logic      [STORE_ADDR_W-1:0]                 slot_coef_index;
   logic      [STORE_ADDR_W-1:0]                 slot_snap_index;
@@ -337,6 +345,7 @@ module elb_lms_step
   assign pending_rest = seq_q.pending & ~seq_q.select;
   assign slot_last = pending_rest == '0;
   assign slot_centring_now = |(seq_q.select & CENTRING_SLOTS);
+  assign slot_reference = |(seq_q.select & REFERENCE_SLOTS);
 
   assign slot_type_select[LOOP_OFFSET] = |(seq_q.select & OFFSET_SLOTS);
   assign slot_type_select[LOOP_GAIN] = |(seq_q.select & GAIN_SLOTS);
@@ -562,13 +571,21 @@ module elb_lms_step
                    && (store_write_index == step_store_index);
   assign slot_stepped = slot_granted && !seq_q.snap_phase;
   assign slot_decided = slot_stepped && !slot_centring_now;
-  assign snap_next = slot_decided && slot_snap_due;
+
+  // The centring slot of g_0 or s_0 is followed by a snapshot once its whole type is LOCKED,
+  // whether it stepped or not, unless the value it leaves sits at a bound
+  assign reference_snap_due = slot_reference && reference_locked
+                            && !(slot_zero ? reference_at_bound : slot_clamped);
+
+  assign snap_next = !seq_q.snap_phase && !slot_idle
+                   && ((slot_decided && slot_snap_due)
+                    || (reference_snap_due && (slot_zero || slot_stepped)));
 
   always_comb begin
     if (seq_q.snap_phase) begin
       slot_end = slot_idle || slot_granted || slot_lost;
     end else begin
-      slot_end = slot_idle || slot_zero || slot_lost || (slot_stepped && !snap_next);
+      slot_end = slot_idle || slot_lost || ((slot_zero || slot_stepped) && !snap_next);
     end
   end
 
@@ -700,11 +717,33 @@ module elb_lms_step
   // A type is locked when it is enabled and all its decision-driven coefficients are LOCKED
   for (genvar loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin : gen_lock
     if (loop_type < USED_TYPES) begin : gen_used
-      assign step_loop_lock[loop_type] = cfg_enable[loop_type]
-                                       && (&coef_locked[loop_type*SUBADCS+:SUBADCS]);
+      assign type_settled[loop_type] = &coef_locked[loop_type*SUBADCS+:SUBADCS];
     end else begin : gen_absent
-      assign step_loop_lock[loop_type] = 1'b0;
+      assign type_settled[loop_type] = 1'b0;
     end
   end
+
+  assign step_loop_lock = cfg_enable & type_settled;
+
+  // Reference snapshot conditions of g_0 and s_0
+  for (genvar coef = 0; coef < COEFS; coef++) begin : gen_bound
+    localparam int unsigned LOOP_TYPE = coef / SUBADCS;
+
+    if (LOOP_TYPE < USED_TYPES && !decision_driven(coef)) begin : gen_reference
+      value_t value;
+
+      assign value = value_t'(store_step_coef[coef][VALUE_W-1:0]);
+      assign coef_at_bound[coef] = value == type_bound(
+          LOOP_TYPE, 1'b1
+      ) || value == type_bound(
+          LOOP_TYPE, 1'b0
+      );
+    end else begin : gen_other
+      assign coef_at_bound[coef] = 1'b0;
+    end
+  end
+
+  assign reference_locked   = |(slot_type_select & type_settled);
+  assign reference_at_bound = |(coef_select & coef_at_bound);
 
 endmodule

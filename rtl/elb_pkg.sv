@@ -415,8 +415,7 @@ package elb_pkg;
       STORE_ADDR_W'(WORD_MON_OVR): return 32'hFFFF_00FF;
       STORE_ADDR_W'(WORD_DWELL_CFG): return 32'h3FFF_FFFF;
       STORE_ADDR_W'(WORD_CHANGE_CFG): return 32'h0FFF_0FFF;
-      STORE_ADDR_W'(WORD_CENTRE_CFG):
-      return (variant == VARIANT_GOS) ? 32'hFFFF_FFFF : 32'h0000_FFFF;
+      STORE_ADDR_W'(WORD_CENTRE_CFG): return 32'hFFFF_FFFF;
       default: begin
         case (word_kind(
             index

@@ -34,6 +34,7 @@ bind elb_lms_step elb_lms_step_chk #(
     .slot_stepped      (slot_stepped),
     .slot_decided      (slot_decided),
     .slot_centring     (slot_centring_now),
+    .slot_reference    (slot_reference),
     .slot_clamped      (slot_clamped),
     .slot_runaway      (slot_runaway),
     .slot_drop         (slot_drop),

@@ -36,6 +36,7 @@ module elb_lms_step_chk
     input logic                                                slot_stepped,
     input logic                                                slot_decided,
     input logic                                                slot_centring,
+    input logic                                                slot_reference,
     input logic                                                slot_clamped,
     input logic                                                slot_runaway,
     input logic                                                slot_drop,
@@ -50,6 +51,9 @@ module elb_lms_step_chk
   localparam int unsigned USED_TYPES = HAS_SKEW ? LOOP_TYPES : LOOP_SKEW;
   localparam logic [LOOP_TYPES-1:0] USED_TYPE_MASK = LOOP_TYPES'((1 << USED_TYPES) - 1);
   localparam int signed STEP_MAX = 1 << (STEP_UNIT_SHIFT - EXPONENT_MIN);
+
+  // Slot of the g_0 centring step, after the four offsets and three gains
+  localparam logic [SLOTS-1:0] GAIN_REFERENCE = SLOTS'(1) << (2 * SUBADCS - 1);
 
   logic                           active;
   logic                           step_request;
@@ -110,7 +114,7 @@ module elb_lms_step_chk
 
   a_centring_no_runaway_or_drop :
   assert property (@(posedge clk) disable iff (!active)
-      slot_centring |-> !slot_decided && !seq_snap_phase);
+      slot_centring |-> !slot_decided && (!seq_snap_phase || slot_reference));
 
   // Requests
   a_request_in_sequence :
@@ -163,9 +167,20 @@ module elb_lms_step_chk
   assert property (@(posedge clk) disable iff (!active) $rose(
       seq_snap_phase
   ) |-> $past(
-      slot_decided && !slot_clamped
+      (slot_decided && !slot_clamped) || (slot_reference && !slot_idle)
   ) && $stable(
       seq_select
+  ));
+
+  // A reference snapshot needs every decision-driven coefficient of its type LOCKED
+  a_reference_snapshot_when_settled :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      seq_snap_phase
+  ) && slot_reference |-> $past(
+      ((seq_select & GAIN_REFERENCE) != '0 && step_coef_status[COEF_GAIN0+1].locked
+      && step_coef_status[COEF_GAIN0+2].locked && step_coef_status[COEF_GAIN0+3].locked)
+      || ((seq_select & GAIN_REFERENCE) == '0 && step_coef_status[COEF_SKEW0+1].locked
+      && step_coef_status[COEF_SKEW0+2].locked && step_coef_status[COEF_SKEW0+3].locked)
   ));
 
   a_snapshot_in_sequence :
