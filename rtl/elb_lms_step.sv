@@ -198,6 +198,9 @@ module elb_lms_step
   sum_sign_e                                    skew_centre_dir;
   logic      [     SHIFT_W-1:0]                 gain_centre_shift;
   logic      [     SHIFT_W-1:0]                 skew_centre_shift;
+  logic                                         any_close;
+  gain_t     [     SUBADCS-1:0]                 gain_set;
+  skew_t     [     SUBADCS-1:0]                 skew_set;
   logic      [     SUBADCS-1:1][EXPONENT_W-1:0] gain_exponent;
   logic      [     SUBADCS-1:1][EXPONENT_W-1:0] skew_exponent;
   sum_sign_e                                    slot_dir;
@@ -367,38 +370,34 @@ module elb_lms_step
   end
 
   // Centring direction and common step, registered with the close
-  for (genvar sub = 1; sub < SUBADCS; sub++) begin : gen_centre_exponent
-    assign gain_exponent[sub] = coef_exponent[COEF_GAIN0+sub];
-    assign skew_exponent[sub] = coef_exponent[COEF_SKEW0+sub];
+  assign any_close = |(vote_step_close & USED_TYPE_MASK);
+
+  for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_centre_set
+    assign gain_set[sub] = store_step_coef[COEF_GAIN0+sub][GAIN_W-1:0];
+    assign skew_set[sub] = store_step_coef[COEF_SKEW0+sub][SKEW_W-1:0];
+    if (sub > 0) begin : gen_exponent
+      assign gain_exponent[sub] = coef_exponent[COEF_GAIN0+sub];
+      assign skew_exponent[sub] = coef_exponent[COEF_SKEW0+sub];
+    end
   end
 
   elb_lms_centre #(
       .VARIANT(VARIANT),
       .SHIFT_W(SHIFT_W)
   ) u_centre (
-      .clk(clk),
-      .rst_n(rst_n),
-      .vote_centre_close(|(vote_step_close & USED_TYPE_MASK)),
-      .store_centre_gain({
-        gain_t'(store_step_coef[COEF_GAIN0+3][GAIN_W-1:0]),
-        gain_t'(store_step_coef[COEF_GAIN0+2][GAIN_W-1:0]),
-        gain_t'(store_step_coef[COEF_GAIN0+1][GAIN_W-1:0]),
-        gain_t'(store_step_coef[COEF_GAIN0][GAIN_W-1:0])
-      }),
-      .store_centre_skew({
-        skew_t'(store_step_coef[COEF_SKEW0+3][SKEW_W-1:0]),
-        skew_t'(store_step_coef[COEF_SKEW0+2][SKEW_W-1:0]),
-        skew_t'(store_step_coef[COEF_SKEW0+1][SKEW_W-1:0]),
-        skew_t'(store_step_coef[COEF_SKEW0][SKEW_W-1:0])
-      }),
-      .cfg_gain_band(cfg_gain_band),
-      .cfg_skew_band(cfg_skew_band),
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .vote_centre_close        (any_close),
+      .store_centre_gain        (gain_set),
+      .store_centre_skew        (skew_set),
+      .cfg_gain_band            (cfg_gain_band),
+      .cfg_skew_band            (cfg_skew_band),
       .coef_centre_gain_exponent(gain_exponent),
       .coef_centre_skew_exponent(skew_exponent),
-      .centre_step_gain_dir(gain_centre_dir),
-      .centre_step_skew_dir(skew_centre_dir),
-      .centre_step_gain_shift(gain_centre_shift),
-      .centre_step_skew_shift(skew_centre_shift)
+      .centre_step_gain_dir     (gain_centre_dir),
+      .centre_step_skew_dir     (skew_centre_dir),
+      .centre_step_gain_shift   (gain_centre_shift),
+      .centre_step_skew_shift   (skew_centre_shift)
   );
 
   // Decision directions: a positive skew sum lowers s_k
