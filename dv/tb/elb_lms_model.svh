@@ -1,13 +1,29 @@
-// Estimator model: vote windows, step sequences and coefficient states, checked write by write
+// Estimator model: vote windows, step sequences, centring and coefficient states, checked write
+// by write
+
+// Estimator timing in converter edges: a beat sampled on edge c is at the datapath output in the
+// cycle after edge c + DP - 1 and its decisions enter on edge c + DP + 4
+localparam int unsigned TB_LMS_DP_GOS = 10;
+localparam int unsigned TB_LMS_DP_GO = 5;
+localparam int unsigned TB_LMS_ENTRY = 4;
+localparam int unsigned TB_LMS_SETTLE_GOS = TB_LMS_DP_GOS + 5;
+localparam int unsigned TB_LMS_SETTLE_GO = TB_LMS_DP_GO + 4;
+localparam int unsigned TB_LMS_GAIN_ONE = 1048576;
+localparam int unsigned TB_LMS_GEAR_MAX = 15;
+localparam int unsigned TB_LMS_DROP_COUNT_MAX = 15;
 
 typedef struct {
   bit          locked;
-  int unsigned gear;
   bit          last_up;
   int unsigned alt_run;
-  int unsigned block_steps;
-  int          net;
   int unsigned clamp_run;
+  int unsigned lock_steps;
+  int          lock_net;
+  int unsigned gear;
+  int unsigned dwell;
+  int unsigned change_steps;
+  int          change_net;
+  int unsigned drop_count;
 } elb_lms_state_t;
 
 typedef struct {
@@ -20,6 +36,21 @@ typedef struct {
   int unsigned     index;
   bit [31:0]       value;
 } elb_lms_write_t;
+
+// One slot of a step sequence: a decision slot of a decision-driven coefficient, or a centring
+// slot of any gain or skew
+typedef struct {
+  int c;
+  bit centring;
+} elb_lms_slot_t;
+
+// One gear change, drop or lock event of the model, for the tests
+typedef struct {
+  longint unsigned edge_number;
+  int              c;
+  int unsigned     gear_before;
+  int unsigned     gear_after;
+} elb_lms_event_t;
 
 class elb_lms_model;
 
@@ -35,20 +66,22 @@ class elb_lms_model;
   bit active;
 
   // Voted store words in the form a read returns
-  bit [31:0] store[STORE_WORDS];
+  bit [31:0] store[TB_STORE_WORDS];
 
-  // Window of each loop type
+  // Window of each loop type; the skew sum is a signed 28-bit number, which never wraps
   int unsigned window_count[LOOP_TYPES];
-  int window_sum[LOOP_TYPES][SUBADCS];
+  longint window_sum[LOOP_TYPES][SUBADCS];
 
   elb_lms_state_t state[COEFS];
 
-  // Step sequence in progress
+  // Step sequence in progress, with the centring direction and exponent registered at the close
   bit seq_running;
   longint unsigned seq_close;
-  int seq_slots[$];
+  elb_lms_slot_t seq_slots[$];
   bit slot_snapshot;
   int seq_sign[COEFS];
+  int centre_dir[LOOP_TYPES];
+  int unsigned centre_exponent[LOOP_TYPES];
   bit settle_valid;
   longint unsigned settle_end;
 
@@ -60,20 +93,29 @@ class elb_lms_model;
   elb_lms_write_t bridge_writes[$];
   elb_lms_write_t recovery_writes[$];
 
-  // LOOP_STATE and the lock bits of LOOP_SUMMARY, each value with the edge it took effect
+  // LOOP_STATE, LOOP_GEAR and the lock bits of LOOP_SUMMARY, each value with the edge it took
+  // effect
   elb_lms_history_t state_history[COEFS][$];
+  elb_lms_history_t gear_history[COEFS][$];
   elb_lms_history_t lock_history[$];
+
+  // Events for the directed tests: gear changes (up and down), drops, locks, runaways
+  elb_lms_event_t gear_events[$];
+  elb_lms_event_t drop_events[$];
+  elb_lms_event_t lock_events[$];
+  elb_lms_event_t runaway_events[$];
+  elb_lms_event_t centre_events[$];
 
   // Output beats predicted for the decisions
   local tb_out_beat_t y_cache[longint unsigned];
 
   local bit reset_pending;
 
-  // Store words and coefficient states as they stood one cycle earlier, for the parts of a
-  // slot that are prepared a cycle ahead (common-mode sums and step sizes)
-  bit [31:0] store_lag[STORE_WORDS];
+  // Store words and coefficient states as they stood one cycle earlier, for the step size of a
+  // decision slot, which is prepared a cycle ahead
+  bit [31:0] store_lag[TB_STORE_WORDS];
   elb_lms_state_t state_lag[COEFS];
-  local bit [31:0] store_seen[STORE_WORDS];
+  local bit [31:0] store_seen[TB_STORE_WORDS];
   local elb_lms_state_t state_seen[COEFS];
 
   // Gate of the design next to the monitor model's, to tell a monitor mismatch from a loop one
@@ -85,13 +127,17 @@ class elb_lms_model;
   int unsigned max_reports;
   longint unsigned beats_counted;
   longint unsigned beats_over_range;
+  longint unsigned beats_neighbour;
   longint unsigned beats_gated;
   longint unsigned beats_held;
   longint unsigned beats_settling;
   longint unsigned beats_cleared;
+  longint unsigned boundary_drops;
   int unsigned windows[LOOP_TYPES];
   int unsigned sequences;
   int unsigned steps;
+  int unsigned centring_steps;
+  int unsigned centre_blocks;
   int unsigned zero_slots;
   int unsigned idle_slots;
   int unsigned clamped_steps;
@@ -99,11 +145,46 @@ class elb_lms_model;
   int unsigned runaways;
   int unsigned locks;
   int unsigned unlocks;
+  int unsigned gear_ups;
+  int unsigned gear_downs;
+  int unsigned drops;
   int unsigned drops_same;
+  int unsigned centre_drops_same;
+  longint unsigned last_centre_drop;
   int unsigned waits_other;
   int unsigned snapshot_drops;
   int unsigned writes_checked;
   int unsigned scrub_rewrites;
+  int unsigned apb_restarts;
+
+  // Coverage of the loop events, sampled by the model
+  covergroup lms_gear_cg with function sample (int loop_type, bit up);
+    type_cp: coverpoint loop_type {bins offset = {0}; bins gain = {1}; bins skew = {2};}
+    direction_cp: coverpoint up {bins down = {0}; bins up = {1};}
+    type_direction_cx: cross type_cp, direction_cp;
+  endgroup
+
+  covergroup lms_drop_cg with function sample (int loop_type, bit at_gear_zero);
+    type_cp: coverpoint loop_type {bins offset = {0}; bins gain = {1}; bins skew = {2};}
+    gear_cp: coverpoint at_gear_zero {bins above_zero = {0}; bins zero = {1};}
+    type_gear_cx: cross type_cp, gear_cp;
+  endgroup
+
+  covergroup lms_centre_cg with function sample (int loop_type, int direction);
+    type_cp: coverpoint loop_type {bins gain = {1}; bins skew = {2};}
+    move_cp: coverpoint direction {
+      bins down = {-1}; bins dead_band = {0}; bins up = {1}; bins at_bound = {2};
+    }
+    type_move_cx: cross type_cp, move_cp;
+  endgroup
+
+  // Event 0 lock, 1 loss of lock by a drop, 2 runaway, 3 snapshot
+  covergroup lms_event_cg with function sample (int loop_type, int unsigned kind);
+    type_cp: coverpoint loop_type {bins offset = {0}; bins gain = {1}; bins skew = {2};}
+    event_cp: coverpoint kind {bins lock = {0}; bins unlock = {1}; bins runaway = {2};
+                               bins snapshot = {3};}
+    type_event_cx: cross type_cp, event_cp;
+  endgroup
 
   function new(elb_tb_cfg cfg, elb_conv_model conv, elb_ref_model ref_model,
                elb_mon_model mon_model, virtual elb_adc_if adc_vif,
@@ -114,6 +195,10 @@ class elb_lms_model;
     this.mon_model = mon_model;
     this.adc_vif = adc_vif;
     this.probe_vif = probe_vif;
+    lms_gear_cg = new();
+    lms_drop_cg = new();
+    lms_centre_cg = new();
+    lms_event_cg = new();
     active = 1'b0;
     gate_disagreements = 0;
     first_gate_disagreement = 0;
@@ -123,12 +208,16 @@ class elb_lms_model;
     reset_pending = 1'b0;
     beats_counted = 0;
     beats_over_range = 0;
+    beats_neighbour = 0;
     beats_gated = 0;
     beats_held = 0;
     beats_settling = 0;
     beats_cleared = 0;
+    boundary_drops = 0;
     sequences = 0;
     steps = 0;
+    centring_steps = 0;
+    centre_blocks = 0;
     zero_slots = 0;
     idle_slots = 0;
     clamped_steps = 0;
@@ -136,11 +225,17 @@ class elb_lms_model;
     runaways = 0;
     locks = 0;
     unlocks = 0;
+    gear_ups = 0;
+    gear_downs = 0;
+    drops = 0;
     drops_same = 0;
+    centre_drops_same = 0;
+    last_centre_drop = 0;
     waits_other = 0;
     snapshot_drops = 0;
     writes_checked = 0;
     scrub_rewrites = 0;
+    apb_restarts = 0;
     foreach (windows[t]) windows[t] = 0;
     reset_all();
   endfunction
@@ -152,22 +247,30 @@ class elb_lms_model;
   endfunction
 
   function int unsigned dp_stages();
-    return cfg.is_gos() ? DP_STAGES_GOS : DP_STAGES_GO;
+    return cfg.is_gos() ? TB_LMS_DP_GOS : TB_LMS_DP_GO;
   endfunction
 
-  // Beats entering up to W + S after the last slot ends on edge W are settling. GOS waits one
-  // beat more, since the differentiator of the next beat still reaches into the old one.
+  // Beats entering up to W + S after the last slot ends on edge W are settling
   function int unsigned settle_span();
-    return cfg.is_gos() ? DP_STAGES_GOS + 3 : DP_STAGES_GO + 2;
+    return cfg.is_gos() ? TB_LMS_SETTLE_GOS : TB_LMS_SETTLE_GO;
   endfunction
 
   function int unsigned loop_types();
     return cfg.is_gos() ? LOOP_TYPES : LOOP_TYPES - 1;
   endfunction
 
+  function int unsigned coefs();
+    return cfg.is_gos() ? COEFS : COEFS - SUBADCS;
+  endfunction
+
+  // g_0 and s_0 are moved by centring only
+  static function bit decision_driven(int c);
+    return c / SUBADCS == LOOP_OFFSET || c % SUBADCS != 0;
+  endfunction
+
   // Converter reset: store, windows, states and sequence back to reset
   function void reset_all();
-    for (int unsigned i = 0; i < STORE_WORDS; i++) store[i] = word_reset(STORE_ADDR_W'(i));
+    for (int unsigned i = 0; i < TB_STORE_WORDS; i++) store[i] = tb_word_reset(i, cfg.is_gos());
     foreach (window_count[t]) begin
       window_count[t] = 0;
       for (int k = 0; k < SUBADCS; k++) window_sum[t][k] = 0;
@@ -186,12 +289,16 @@ class elb_lms_model;
 
   function void reset_state(int c);
     state[c].locked = 1'b0;
-    state[c].gear = 0;
     state[c].last_up = 1'b0;
     state[c].alt_run = 0;
-    state[c].block_steps = 0;
-    state[c].net = 0;
     state[c].clamp_run = 0;
+    state[c].lock_steps = 0;
+    state[c].lock_net = 0;
+    state[c].gear = 0;
+    state[c].dwell = 0;
+    state[c].change_steps = 0;
+    state[c].change_net = 0;
+    state[c].drop_count = 0;
   endfunction
 
   // Coefficient values and ranges
@@ -212,21 +319,16 @@ class elb_lms_model;
   endfunction
 
   static function longint word_value(int unsigned index, bit [31:0] value);
-    if (word_kind(STORE_ADDR_W'(index)) == KIND_GAIN) return longint'(value[GAIN_W-1:0]);
+    if (tb_word_is_gain(index)) return longint'(value[GAIN_W-1:0]);
     return longint'($signed(value));
   endfunction
 
   function longint coef_value(int c);
-    return word_value(coef_index(c), store[coef_index(c)]);
-  endfunction
-
-  // Coefficient as it stood in the cycle before this one
-  function longint lag_value(int c);
-    return word_value(coef_index(c), store_lag[coef_index(c)]);
+    return word_value(tb_coef_word(c), store[tb_coef_word(c)]);
   endfunction
 
   function longint snap_value(int c);
-    return word_value(snap_index(c), store[snap_index(c)]);
+    return word_value(tb_snap_word(c), store[tb_snap_word(c)]);
   endfunction
 
   static function bit [31:0] read_form(longint value);
@@ -243,61 +345,81 @@ class elb_lms_model;
     return value > 0 ? 1 : (value < 0 ? -1 : 0);
   endfunction
 
+  static function int absolute(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
   // Configuration fields
   function int unsigned acq_exponent(int t);
-    return store[WORD_LOOP_ACQ][8*t+:EXPONENT_W];
+    return store[TB_WORD_LOOP_ACQ][8*t+:5];
   endfunction
 
   function int unsigned track_exponent(int t);
-    return store[WORD_LOOP_TRACK][8*t+:EXPONENT_W];
+    return store[TB_WORD_LOOP_TRACK][8*t+:5];
   endfunction
 
+  function int unsigned lock_steps();
+    return store[TB_WORD_LOCK_CFG][7:0];
+  endfunction
+
+  function int unsigned lock_balance();
+    return store[TB_WORD_LOCK_CFG][15:8];
+  endfunction
+
+  function int unsigned lock_alternation();
+    return store[TB_WORD_LOCK_CFG][31:24];
+  endfunction
+
+  function int unsigned runaway_limit();
+    return store[TB_WORD_RUNAWAY_CFG][7:0];
+  endfunction
+
+  function int unsigned dwell_steps(int t);
+    return store[TB_WORD_DWELL_CFG][10*t+:10];
+  endfunction
+
+  function int unsigned change_steps();
+    return store[TB_WORD_CHANGE_CFG][11:0];
+  endfunction
+
+  function int unsigned change_bound();
+    return store[TB_WORD_CHANGE_CFG][27:16];
+  endfunction
+
+  function longint centre_band(int t);
+    return longint'(t == LOOP_GAIN ? store[TB_WORD_CENTRE_CFG][15:0] :
+                    store[TB_WORD_CENTRE_CFG][31:16]);
+  endfunction
+
+  // n = max(a, min(a + gear, t))
   static function int unsigned exponent_of(bit [31:0] acq, bit [31:0] track, int unsigned gear,
                                            int t);
     int unsigned a;
     int unsigned limit_track;
     int unsigned n;
-    a = acq[8*t+:EXPONENT_W];
-    limit_track = track[8*t+:EXPONENT_W];
+    a = acq[8*t+:5];
+    limit_track = track[8*t+:5];
     n = a + gear < limit_track ? a + gear : limit_track;
     return n > a ? n : a;
   endfunction
 
   // Exponent in use now, as LOOP_STATE shows it
   function int unsigned exponent(int c);
-    return exponent_of(store[WORD_LOOP_ACQ], store[WORD_LOOP_TRACK], state[c].gear, c / SUBADCS);
-  endfunction
-
-  // Exponent of a step, prepared in the cycle before the slot's cycle
-  function int unsigned step_exponent(int c);
-    return exponent_of(store_lag[WORD_LOOP_ACQ], store_lag[WORD_LOOP_TRACK], state_lag[c].gear,
+    return exponent_of(store[TB_WORD_LOOP_ACQ], store[TB_WORD_LOOP_TRACK], state[c].gear,
                        c / SUBADCS);
   endfunction
 
-  function int unsigned lock_steps();
-    return store[WORD_LOCK_CFG][7:0];
+  // Exponent of a decision step, prepared in the cycle before the slot's cycle
+  function int unsigned step_exponent(int c);
+    return exponent_of(store_lag[TB_WORD_LOOP_ACQ], store_lag[TB_WORD_LOOP_TRACK],
+                       state_lag[c].gear, c / SUBADCS);
   endfunction
 
-  function int unsigned lock_balance();
-    return store[WORD_LOCK_CFG][15:8];
-  endfunction
-
-  function int unsigned lock_drop();
-    return store[WORD_LOCK_CFG][23:16];
-  endfunction
-
-  function int unsigned lock_alternation();
-    return store[WORD_LOCK_CFG][31:24];
-  endfunction
-
-  function int unsigned runaway_limit();
-    return store[WORD_RUNAWAY_CFG][7:0];
-  endfunction
-
-  // LOOP_STATE of coefficient c and the lock bits of LOOP_SUMMARY, as they read now
+  // LOOP_STATE and LOOP_GEAR of coefficient c and the lock bits of LOOP_SUMMARY, as they read now
   function bit [31:0] loop_state_word(int c);
     bit [31:0] value;
     value = '0;
+    if (!decision_driven(c)) return value;
     value[0] = state[c].locked;
     value[12:8] = exponent(c);
     value[23:16] = state[c].alt_run;
@@ -305,9 +427,20 @@ class elb_lms_model;
     return value;
   endfunction
 
+  function bit [31:0] loop_gear_word(int c);
+    bit [31:0] value;
+    value = '0;
+    if (!decision_driven(c)) return value;
+    value[3:0] = state[c].gear;
+    value[7:4] = state[c].drop_count;
+    value[29:12] = state[c].dwell;
+    return value;
+  endfunction
+
   function bit type_locked(int t);
-    if (t >= loop_types() || !store[WORD_LOOP_CTRL][t]) return 1'b0;
-    for (int k = 0; k < SUBADCS; k++) if (!state[t*SUBADCS+k].locked) return 1'b0;
+    if (t >= loop_types() || !store[TB_WORD_LOOP_CTRL][LOOP_CTRL_ENABLE_LSB+t]) return 1'b0;
+    for (int k = 0; k < SUBADCS; k++)
+      if (decision_driven(t * SUBADCS + k) && !state[t*SUBADCS+k].locked) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -315,6 +448,13 @@ class elb_lms_model;
     bit [2:0] bits;
     for (int t = 0; t < LOOP_TYPES; t++) bits[t] = type_locked(t);
     return bits;
+  endfunction
+
+  // Whether a drop alarm was raised on an edge in [low, high]
+  function bit drop_between(longint unsigned low, longint unsigned high);
+    foreach (drop_events[i])
+      if (drop_events[i].edge_number >= low && drop_events[i].edge_number <= high) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Whether a read over the edges [low, high] may have returned value: any value current at
@@ -334,6 +474,11 @@ class elb_lms_model;
   function bit loop_state_matches(int c, bit [31:0] value, longint unsigned low,
                                   longint unsigned high);
     return history_matches(state_history[c], value, low, high);
+  endfunction
+
+  function bit loop_gear_matches(int c, bit [31:0] value, longint unsigned low,
+                                 longint unsigned high);
+    return history_matches(gear_history[c], value, low, high);
   endfunction
 
   function bit lock_bits_match(bit [2:0] value, longint unsigned low, longint unsigned high);
@@ -367,12 +512,10 @@ class elb_lms_model;
     return int'(sign_extend(y[OUT_W*lane+:OUT_W], OUT_W));
   endfunction
 
-  static function int absolute(int value);
-    return value < 0 ? -value : value;
-  endfunction
-
-  // Decisions of beat c for every sub-converter of loop type t
-  function void decisions(longint unsigned beat, int t, output int decision[SUBADCS]);
+  // Decisions of one beat for every sub-converter of loop type t. The skew decision is a sum of
+  // magnitude differences; with drop_boundary the term of sub-converter 3 in group 3 counts 0.
+  function void decisions(longint unsigned beat, int t, bit drop_boundary,
+                          output longint decision[SUBADCS]);
     tb_out_beat_t y;
     int sample[LANES+1];
     int left;
@@ -388,86 +531,137 @@ class elb_lms_model;
           LOOP_GAIN:
           if (k != 0) decision[k] += sgn(absolute(sample[4*j]) - absolute(sample[4*j+k]));
           default:
-          if (k != 0) begin
+          if (k != 0 && !(drop_boundary && j == GROUPS - 1 && k == SUBADCS - 1)) begin
             left = absolute(sample[4*j+k] - sample[4*j+k-1]);
             right = absolute(sample[4*j+k+1] - sample[4*j+k]);
-            decision[k] += sgn(left - right);
+            decision[k] += longint'(left - right);
           end
         endcase
       end
     end
   endfunction
 
-  // Direction of the slot of coefficient c, from the voted words now
-  function int direction(int c);
-    int k;
-    longint sum;
-    k = c % SUBADCS;
-    case (c / SUBADCS)
-      LOOP_OFFSET: return seq_sign[c];
-      LOOP_GAIN: begin
-        if (k != 0) return seq_sign[c];
-        sum = 0;
-        for (int i = 0; i < SUBADCS; i++)
-          sum += lag_value(COEF_GAIN0 + i) - longint'(GAIN_ONE);
-        return -sgn(sum);
-      end
-      default: begin
-        if (k != 0) return -seq_sign[c];
-        sum = 0;
-        for (int i = 0; i < SUBADCS; i++) sum += lag_value(COEF_SKEW0 + i);
-        return -sgn(sum);
-      end
-    endcase
+  // Direction of a decision slot: a positive sum raises offset and gain and lowers skew
+  function int decision_direction(int c);
+    return c / SUBADCS == LOOP_SKEW ? -seq_sign[c] : seq_sign[c];
   endfunction
 
-  // State update of a step that was made and was no runaway; returns whether a snapshot is due
-  function bit update_state(int c, int dir, bit clamped);
-    bit block_end;
-    bit pass;
-    bit excessive;
-    bit due;
-    int unsigned a;
-    int unsigned t;
-    elb_lms_state_t s;
-    s = state[c];
-    a = acq_exponent(c / SUBADCS);
-    t = track_exponent(c / SUBADCS);
+  function void record_event(ref elb_lms_event_t queue[$], input longint unsigned edge_number,
+                             int c, int unsigned gear_before, int unsigned gear_after);
+    elb_lms_event_t item;
+    item.edge_number = edge_number;
+    item.c = c;
+    item.gear_before = gear_before;
+    item.gear_after = gear_after;
+    queue.push_back(item);
+  endfunction
 
-    if (s.alt_run == 0 || (dir > 0) == s.last_up) s.alt_run = 1;
-    else if (s.alt_run < 255) s.alt_run++;
+  // State update of a decision step that was made and was no runaway, in the specification's
+  // order. ACQUIRE, LOCKED and the gear are tested as they were before the step, every count and
+  // net movement after this step's own increment. Returns whether a snapshot is due.
+  function bit update_state(longint unsigned edge_number, int c, int dir, bit clamped);
+    elb_lms_state_t prior;
+    elb_lms_state_t s;
+    bit lock_end;
+    bit lock_pass;
+    bit change_end;
+    bit drop;
+    bit due;
+    int t;
+    int unsigned a;
+    int unsigned track;
+    t = c / SUBADCS;
+    prior = state[c];
+    s = prior;
+    a = acq_exponent(t);
+    track = track_exponent(t);
+
+    // Alternation and clamp runs
+    if (prior.alt_run == 0 || (dir > 0) == prior.last_up) s.alt_run = 1;
+    else if (prior.alt_run < 255) s.alt_run = prior.alt_run + 1;
     s.last_up = dir > 0;
-    if (clamped) s.clamp_run = s.clamp_run < 255 ? s.clamp_run + 1 : 255;
+    if (clamped) s.clamp_run = prior.clamp_run < 255 ? prior.clamp_run + 1 : 255;
     else s.clamp_run = 0;
 
-    s.block_steps++;
-    s.net += dir;
-    block_end = s.block_steps >= lock_steps();
-    pass = block_end && absolute(s.net) <= int'(lock_balance());
-    excessive = block_end && absolute(s.net) > int'(lock_drop());
-    if (block_end) begin
-      s.block_steps = 0;
-      s.net = 0;
+    // Lock block
+    s.lock_steps = prior.lock_steps + 1;
+    s.lock_net = prior.lock_net + dir;
+    lock_end = s.lock_steps >= lock_steps();
+    lock_pass = lock_end && absolute(s.lock_net) <= int'(lock_balance());
+    if (lock_end) begin
+      s.lock_steps = 0;
+      s.lock_net = 0;
     end
 
     due = 1'b0;
-    if (!s.locked) begin
-      if (s.alt_run >= lock_alternation() || pass) begin
+    drop = 1'b0;
+    if (!prior.locked) begin
+      // Lock
+      if (s.alt_run >= lock_alternation() || lock_pass) begin
         s.locked = 1'b1;
         s.gear = 0;
-        s.block_steps = 0;
-        s.net = 0;
+        s.dwell = 0;
+        s.lock_steps = 0;
+        s.lock_net = 0;
+        s.change_steps = 0;
+        s.change_net = 0;
         due = 1'b1;
         locks++;
+        record_event(lock_events, edge_number, c, prior.gear, 0);
+        lms_event_cg.sample(t, 0);
       end
-    end else if (pass) begin
-      if (a + s.gear < t) s.gear++;
-      due = 1'b1;
-    end else if (excessive) begin
-      s.locked = 1'b0;
-      s.gear = 0;
-      s.alt_run = 0;
-      unlocks++;
+    end else begin
+      // Change block
+      s.change_steps = prior.change_steps + 1;
+      s.change_net = prior.change_net + dir;
+      change_end = s.change_steps >= change_steps();
+      drop = change_end && absolute(s.change_net) > int'(change_bound());
+      if (change_end) begin
+        s.change_steps = 0;
+        s.change_net = 0;
+      end
+
+      if (drop) begin
+        // A drop climbs one gear, or at gear 0 returns to acquisition
+        s.drop_count = prior.drop_count < TB_LMS_DROP_COUNT_MAX ? prior.drop_count + 1 :
+            TB_LMS_DROP_COUNT_MAX;
+        drops++;
+        record_event(drop_events, edge_number, c, prior.gear,
+                     prior.gear > 0 ? prior.gear - 1 : 0);
+        lms_drop_cg.sample(t, prior.gear == 0);
+        if (prior.gear > 0) begin
+          s.gear = prior.gear - 1;
+          s.dwell = 0;
+          gear_downs++;
+          record_event(gear_events, edge_number, c, prior.gear, s.gear);
+          lms_gear_cg.sample(t, 1'b0);
+        end else begin
+          s.locked = 1'b0;
+          s.alt_run = 0;
+          s.lock_steps = 0;
+          s.lock_net = 0;
+          s.dwell = 0;
+          s.change_steps = 0;
+          s.change_net = 0;
+          unlocks++;
+          lms_event_cg.sample(t, 1);
+        end
+      end else if (a + prior.gear < track) begin
+        // Dwell schedule
+        s.dwell = prior.dwell + 1;
+        if (longint'(s.dwell) >= longint'(dwell_steps(t)) << prior.gear) begin
+          s.gear = prior.gear + 1;
+          s.dwell = 0;
+          gear_ups++;
+          record_event(gear_events, edge_number, c, prior.gear, s.gear);
+          lms_gear_cg.sample(t, 1'b1);
+        end
+      end else begin
+        s.dwell = 0;
+      end
+
+      // A lock block that ends in LOCKED makes a snapshot due
+      if (lock_end && !drop) due = 1'b1;
     end
     state[c] = s;
     return due && !clamped;
@@ -496,11 +690,30 @@ class elb_lms_model;
                      edge_number, est_index, est_data, what, index, value));
   endfunction
 
+  local function void no_write(longint unsigned edge_number, bit est_valid,
+                               int unsigned est_index, bit [31:0] est_data, string what);
+    if (est_valid)
+      fail($sformatf("edge %0d: estimator wrote word %0d <= 0x%08h in %s", edge_number, est_index,
+                     est_data, what));
+  endfunction
+
+  // The centring slot of g_0 or s_0 is followed by a snapshot cycle when every decision-driven
+  // coefficient of its type is LOCKED and the value it leaves is not at a bound
+  function bit centre_snapshot_due(int c, longint value);
+    int t;
+    t = c / SUBADCS;
+    if (c % SUBADCS != 0) return 1'b0;
+    for (int k = 1; k < SUBADCS; k++) if (!state[t*SUBADCS+k].locked) return 1'b0;
+    return value != coef_low(c) && value != coef_high(c);
+  endfunction
+
   // The slot at the head of the sequence on this edge
   local function void run_slot(longint unsigned edge_number, bit high_valid,
                                int unsigned high_index, bit est_valid, int unsigned est_index,
                                bit [31:0] est_data);
+    elb_lms_slot_t slot;
     int c;
+    int t;
     int dir;
     int unsigned index;
     longint value;
@@ -509,23 +722,25 @@ class elb_lms_model;
     bit clamped;
     bit runaway;
     int unsigned run;
-    c = seq_slots[0];
+    slot = seq_slots[0];
+    c = slot.c;
+    t = c / SUBADCS;
 
     // A type that is off or held in the slot's cycle leaves the slot idle
-    if (!store[WORD_LOOP_CTRL][LOOP_CTRL_ENABLE_LSB+c/SUBADCS] ||
-        store[WORD_LOOP_CTRL][LOOP_CTRL_HOLD_LSB+c/SUBADCS]) begin
+    if (!store[TB_WORD_LOOP_CTRL][LOOP_CTRL_ENABLE_LSB+t] ||
+        store[TB_WORD_LOOP_CTRL][LOOP_CTRL_HOLD_LSB+t]) begin
       idle_slots++;
       if (cfg.verbose)
         $display("elb_lms_model: edge %0d: slot of coefficient %0d idle", edge_number, c);
-      if (est_valid)
-        fail($sformatf("edge %0d: estimator wrote word %0d <= 0x%08h in an idle slot of coefficient %0d",
-                       edge_number, est_index, est_data, c));
+      no_write(edge_number, est_valid, est_index, est_data,
+               $sformatf("an idle slot of coefficient %0d", c));
       end_slot(edge_number);
       return;
     end
 
+    // Snapshot cycle of a decision slot
     if (slot_snapshot) begin
-      index = snap_index(c);
+      index = tb_snap_word(c);
       value = coef_value(c);
       if (high_valid) begin
         if (high_index == index) begin
@@ -540,24 +755,27 @@ class elb_lms_model;
                   "snapshot");
       store[index] = read_form(value);
       snapshots++;
+      lms_event_cg.sample(t, 3);
       end_slot(edge_number);
       return;
     end
 
-    dir = direction(c);
+    dir = slot.centring ? centre_dir[t] : decision_direction(c);
     if (dir == 0) begin
       zero_slots++;
-      if (est_valid)
-        fail($sformatf("edge %0d: estimator wrote word %0d <= 0x%08h in the zero slot of coefficient %0d",
-                       edge_number, est_index, est_data, c));
-      end_slot(edge_number);
+      no_write(edge_number, est_valid, est_index, est_data,
+               $sformatf("the zero %s slot of coefficient %0d",
+                         slot.centring ? "centring" : "decision", c));
+      if (slot.centring && centre_snapshot_due(c, coef_value(c))) slot_snapshot = 1'b1;
+      else end_slot(edge_number);
       return;
     end
 
-    index = coef_index(c);
-    step = longint'(1) << (STEP_UNIT_SHIFT - step_exponent(c));
+    index = tb_coef_word(c);
+    step = longint'(1) << (STEP_UNIT_SHIFT -
+                           (slot.centring ? centre_exponent[t] : step_exponent(c)));
     stepped = limit(coef_value(c) + dir * step, coef_low(c), coef_high(c));
-    clamped = stepped == coef_low(c) || stepped == coef_high(c);
+    clamped = !slot.centring && (stepped == coef_low(c) || stepped == coef_high(c));
     run = clamped ? (state[c].clamp_run < 255 ? state[c].clamp_run + 1 : 255) : 0;
     runaway = clamped && run >= runaway_limit();
     value = runaway ? limit(snap_value(c), coef_low(c), coef_high(c)) : stepped;
@@ -565,6 +783,10 @@ class elb_lms_model;
     if (high_valid) begin
       if (high_index == index) begin
         drops_same++;
+        if (slot.centring) begin
+          centre_drops_same++;
+          last_centre_drop = edge_number;
+        end
         end_slot(edge_number);
       end else begin
         waits_other++;
@@ -576,22 +798,35 @@ class elb_lms_model;
     end
 
     check_write(edge_number, est_valid, est_index, est_data, index, read_form(value),
-                runaway ? "runaway restore of" : "step of");
+                runaway ? "runaway restore of" : (slot.centring ? "centring of" : "step of"));
     store[index] = read_form(value);
     coef_written(edge_number, index, read_form(value), "estimator");
+    if (slot.centring) begin
+      centring_steps++;
+      if (centre_snapshot_due(c, value)) slot_snapshot = 1'b1;
+      else end_slot(edge_number);
+      return;
+    end
     steps++;
     if (clamped) clamped_steps++;
     if (runaway) begin
       runaways++;
+      record_event(runaway_events, edge_number, c, state[c].gear, 0);
+      lms_event_cg.sample(t, 2);
       reset_state(c);
       end_slot(edge_number);
       return;
     end
-    if (update_state(c, dir, clamped)) slot_snapshot = 1'b1;
+    if (update_state(edge_number, c, dir, clamped)) slot_snapshot = 1'b1;
     else end_slot(edge_number);
   endfunction
 
-  // One beat's entry into the windows: the beat sampled on edge c enters on edge c + DP + 2
+  function bit beat_over_range(longint unsigned beat);
+    return beat < conv.beats.size() && conv.beats[beat].over_range != '0;
+  endfunction
+
+  // One beat's entry into the windows: the beat sampled on edge c enters on edge c + DP + 4,
+  // with the gate and LOOP_CTRL of the cycle after edge c + DP - 1
   local function void enter_beat(longint unsigned edge_number, ref bit closed[LOOP_TYPES]);
     longint unsigned beat;
     longint unsigned seen;
@@ -599,15 +834,19 @@ class elb_lms_model;
     bit gate;
     bit settling;
     bit over_range;
-    int decision[SUBADCS];
+    bit neighbour_over_range;
+    bit next_gated;
+    longint decision[SUBADCS];
     foreach (closed[t]) closed[t] = 1'b0;
-    if (edge_number < dp_stages() + 2 + 1) return;
-    beat = edge_number - dp_stages() - 2;
-    seen = edge_number - 3;
-    ctrl = ctrl_after.exists(seen) ? ctrl_after[seen] : LOOP_CTRL_RESET;
+    if (edge_number < dp_stages() + TB_LMS_ENTRY + 2) return;
+    beat = edge_number - dp_stages() - TB_LMS_ENTRY;
+    seen = beat + dp_stages() - 1;
+    ctrl = ctrl_after.exists(seen) ? ctrl_after[seen] : TB_RESET_LOOP_CTRL;
     gate = mon_model.gate_after(seen);
     settling = seq_running || (settle_valid && edge_number <= settle_end);
-    over_range = beat < conv.beats.size() && conv.beats[beat].over_range != '0;
+    over_range = beat_over_range(beat);
+    neighbour_over_range = beat_over_range(beat - 1) || beat_over_range(beat + 1);
+    next_gated = beat_over_range(beat + 1) || mon_model.gate_after(seen + 1);
     for (int t = 0; t < loop_types(); t++) begin
       if (!ctrl[LOOP_CTRL_ENABLE_LSB+t]) begin
         if (window_count[t] != 0) beats_cleared++;
@@ -622,12 +861,15 @@ class elb_lms_model;
         beats_over_range++;
       end else if (gate) begin
         beats_gated++;
+      end else if (t == LOOP_SKEW && neighbour_over_range) begin
+        beats_neighbour++;
       end else begin
         if (window_count[t] == VOTE_WINDOW) begin
           window_count[t] = 0;
           for (int k = 0; k < SUBADCS; k++) window_sum[t][k] = 0;
         end
-        decisions(beat, t, decision);
+        if (t == LOOP_SKEW && next_gated) boundary_drops++;
+        decisions(beat, t, t == LOOP_SKEW && next_gated, decision);
         for (int k = 0; k < SUBADCS; k++) window_sum[t][k] += decision[k];
         window_count[t]++;
         beats_counted++;
@@ -636,17 +878,80 @@ class elb_lms_model;
     end
   endfunction
 
+  // Smallest exponent in use among the decision-driven coefficients of a type
+  function int unsigned common_exponent(int t);
+    int unsigned n;
+    int unsigned smallest;
+    smallest = 255;
+    for (int k = 1; k < SUBADCS; k++) begin
+      n = exponent(t * SUBADCS + k);
+      if (n < smallest) smallest = n;
+    end
+    return smallest;
+  endfunction
+
+  // Summed deviation of a gain or skew set from the voted words
+  function longint set_deviation(int t);
+    longint sum;
+    sum = 0;
+    for (int k = 0; k < SUBADCS; k++) begin
+      sum += coef_value(t * SUBADCS + k);
+      if (t == LOOP_GAIN) sum -= longint'(TB_LMS_GAIN_ONE);
+    end
+    return sum;
+  endfunction
+
+  local function void push_slot(int c, bit centring);
+    elb_lms_slot_t slot;
+    slot.c = c;
+    slot.centring = centring;
+    seq_slots.push_back(slot);
+  endfunction
+
   local function void start_sequence(longint unsigned edge_number, bit closed[LOOP_TYPES]);
+    longint deviation;
+    longint moved;
+    bit centre_blocked;
+    elb_lms_event_t centre_item;
     if (closed.sum() with (int'(item)) == 0) return;
     if (seq_running) fail($sformatf("edge %0d: a window closed during a step sequence", edge_number));
     seq_slots.delete();
     for (int t = 0; t < LOOP_TYPES; t++) begin
       if (!closed[t]) continue;
       windows[t]++;
-      for (int k = 0; k < SUBADCS; k++) begin
-        seq_sign[t*SUBADCS+k] = sgn(window_sum[t][k]);
-        seq_slots.push_back(t * SUBADCS + k);
+      for (int k = 0; k < SUBADCS; k++) seq_sign[t*SUBADCS+k] = sgn(window_sum[t][k]);
+      for (int k = 0; k < SUBADCS; k++)
+        if (decision_driven(t * SUBADCS + k)) push_slot(t * SUBADCS + k, 1'b0);
+      if (t == LOOP_OFFSET) continue;
+
+      // Centring direction and common exponent, registered with the close
+      deviation = set_deviation(t);
+      if (deviation > centre_band(t)) centre_dir[t] = -1;
+      else if (deviation < -centre_band(t)) centre_dir[t] = 1;
+      else centre_dir[t] = 0;
+      centre_exponent[t] = common_exponent(t);
+
+      // No centring in a window where one of the set would end at or beyond a bound
+      centre_blocked = 1'b0;
+      if (centre_dir[t] != 0) begin
+        for (int k = 0; k < SUBADCS; k++) begin
+          moved = coef_value(t * SUBADCS + k) +
+              centre_dir[t] * (longint'(1) << (STEP_UNIT_SHIFT - centre_exponent[t]));
+          if (moved <= coef_low(t * SUBADCS + k) || moved >= coef_high(t * SUBADCS + k))
+            centre_blocked = 1'b1;
+        end
       end
+      lms_centre_cg.sample(t, centre_blocked ? 2 : centre_dir[t]);
+      if (centre_blocked) begin
+        centre_dir[t] = 0;
+        centre_blocks++;
+      end
+      centre_item.edge_number = edge_number;
+      centre_item.c = t * SUBADCS;
+      centre_item.gear_before = centre_exponent[t];
+      centre_item.gear_after = 32'(centre_dir[t]);
+      centre_events.push_back(centre_item);
+      for (int k = 0; k < SUBADCS; k++) push_slot(t * SUBADCS + k, 1'b1);
     end
     if (seq_slots.size() == 0) return;
     sequences++;
@@ -663,10 +968,19 @@ class elb_lms_model;
       value = loop_state_word(c);
       if (state_history[c].size() == 0 || state_history[c][$].value != value)
         state_history[c].push_back(elb_lms_history_t'{edge_number, value});
+      value = loop_gear_word(c);
+      if (gear_history[c].size() == 0 || gear_history[c][$].value != value)
+        gear_history[c].push_back(elb_lms_history_t'{edge_number, value});
     end
     value = 32'(lock_bits());
     if (lock_history.size() == 0 || lock_history[$].value != value)
       lock_history.push_back(elb_lms_history_t'{edge_number, value});
+  endfunction
+
+  // Coefficient number of a store word, or -1
+  static function int coef_of_word(int unsigned index);
+    for (int c = 0; c < COEFS; c++) if (tb_coef_word(c) == index) return c;
+    return -1;
   endfunction
 
   // Everything that happens on one adc_clk edge, in the order the estimator sees it
@@ -676,6 +990,7 @@ class elb_lms_model;
     bit closed[LOOP_TYPES];
     bit high_valid;
     bit est_valid;
+    int c;
     last_edge = edge_number;
 
     // What stood after edge e - 2, and what stands after edge e - 1 for the next edge
@@ -688,12 +1003,12 @@ class elb_lms_model;
       if (active && ref_model.latest() != elb_ref_model::identity())
         ref_model.add_switch(edge_number, elb_ref_model::identity(), "converter reset");
       reset_all();
-      ctrl_after[edge_number] = store[WORD_LOOP_CTRL];
+      ctrl_after[edge_number] = store[TB_WORD_LOOP_CTRL];
       record_history(edge_number);
       return;
     end
 
-    if (write_index >= STORE_WORDS) write_valid = 1'b0;
+    if (write_index >= TB_STORE_WORDS) write_valid = 1'b0;
     high_valid = write_valid && (write_source == REQ_RECOVERY || write_source == REQ_BRIDGE);
     est_valid = write_valid && write_source == REQ_LMS;
 
@@ -706,21 +1021,29 @@ class elb_lms_model;
                      write_index, write_data));
     end
 
-    // Writes of the other sources
+    // Writes of the other sources; an APB write of a coefficient restarts its loop state
     if (high_valid) begin
       store[write_index] = write_data;
       coef_written(edge_number, write_index, write_data,
                    write_source == REQ_BRIDGE ? "bridge" : "recovery");
-      if (write_source == REQ_BRIDGE) bridge_writes.push_back(elb_lms_write_t'{edge_number, write_index, write_data});
-      else recovery_writes.push_back(elb_lms_write_t'{edge_number, write_index, write_data});
+      if (write_source == REQ_BRIDGE) begin
+        bridge_writes.push_back(elb_lms_write_t'{edge_number, write_index, write_data});
+        c = coef_of_word(write_index);
+        if (c >= 0 && decision_driven(c)) begin
+          reset_state(c);
+          apb_restarts++;
+        end
+      end else begin
+        recovery_writes.push_back(elb_lms_write_t'{edge_number, write_index, write_data});
+      end
     end else if (write_valid && write_source == REQ_SCRUB) begin
       scrub_rewrites++;
       if (active && write_data != store[write_index])
         fail($sformatf("edge %0d: scrub rewrite of word %0d <= 0x%08h, voted value 0x%08h",
                        edge_number, write_index, write_data, store[write_index]));
     end
-    ctrl_after[edge_number] = store[WORD_LOOP_CTRL];
-    if (ctrl_after.exists(edge_number - 8)) ctrl_after.delete(edge_number - 8);
+    ctrl_after[edge_number] = store[TB_WORD_LOOP_CTRL];
+    if (ctrl_after.exists(edge_number - 12)) ctrl_after.delete(edge_number - 12);
 
     // The probe shows the gate of the cycle that ends at this edge
     if (active && edge_number > 0 && probe_gate !== 1'bx &&
@@ -737,9 +1060,9 @@ class elb_lms_model;
     if (active) begin
       enter_beat(edge_number, closed);
       start_sequence(edge_number, closed);
-      if (edge_number >= dp_stages() + 2 + 2) begin
-        if (y_cache.exists(edge_number - dp_stages() - 4))
-          y_cache.delete(edge_number - dp_stages() - 4);
+      if (edge_number >= dp_stages() + TB_LMS_ENTRY + 4) begin
+        if (y_cache.exists(edge_number - dp_stages() - TB_LMS_ENTRY - 2))
+          y_cache.delete(edge_number - dp_stages() - TB_LMS_ENTRY - 2);
       end
     end
     record_history(edge_number);
@@ -767,7 +1090,7 @@ class elb_lms_model;
   // sequence or its settling is in the way. A type that is off or held is a full window away.
   function longint unsigned close_estimate(int t);
     bit [31:0] ctrl;
-    ctrl = store[WORD_LOOP_CTRL];
+    ctrl = store[TB_WORD_LOOP_CTRL];
     if (!ctrl[LOOP_CTRL_ENABLE_LSB+t] || ctrl[LOOP_CTRL_HOLD_LSB+t]) return last_edge + VOTE_WINDOW;
     if (seq_running || (settle_valid && last_edge + 1 <= settle_end)) return 0;
     if (window_count[t] >= VOTE_WINDOW) return last_edge + VOTE_WINDOW;
@@ -775,13 +1098,17 @@ class elb_lms_model;
   endfunction
 
   function string summary();
-    return $sformatf(
-        "gate disagreements %0d (first after edge %0d), windows %0d/%0d/%0d, sequences %0d, steps %0d (clamped %0d), zero slots %0d, idle slots %0d, snapshots %0d, runaways %0d, locks %0d, unlocks %0d, same-word drops %0d, waits %0d, snapshot drops %0d, writes checked %0d; beats counted %0d, over range %0d, gated %0d, held %0d, settling %0d, cleared %0d; lock bits %03b",
+    return {$sformatf(
+        "gate disagreements %0d (first after edge %0d), windows %0d/%0d/%0d, sequences %0d, steps %0d (clamped %0d), centring steps %0d (blocked windows %0d), zero slots %0d, idle slots %0d, snapshots %0d, runaways %0d, locks %0d, gears up %0d down %0d, drops %0d, unlocks %0d, APB restarts %0d, same-word drops %0d, waits %0d, snapshot drops %0d, writes checked %0d; beats counted %0d, over range %0d, skew neighbour %0d, gated %0d, held %0d, settling %0d, cleared %0d, boundary terms dropped %0d; lock bits %03b",
         gate_disagreements, first_gate_disagreement, windows[LOOP_OFFSET], windows[LOOP_GAIN],
-        windows[LOOP_SKEW], sequences, steps,
-        clamped_steps, zero_slots, idle_slots, snapshots, runaways, locks, unlocks, drops_same, waits_other,
-        snapshot_drops, writes_checked, beats_counted, beats_over_range, beats_gated, beats_held,
-        beats_settling, beats_cleared, lock_bits());
+        windows[LOOP_SKEW], sequences, steps, clamped_steps, centring_steps, centre_blocks, zero_slots,
+        idle_slots, snapshots, runaways, locks, gear_ups, gear_downs, drops, unlocks, apb_restarts,
+        drops_same, waits_other, snapshot_drops, writes_checked, beats_counted, beats_over_range,
+        beats_neighbour, beats_gated, beats_held, beats_settling, beats_cleared, boundary_drops,
+        lock_bits()), $sformatf(
+        "; coverage gear %0.1f%%, drop %0.1f%%, centring %0.1f%%, events %0.1f%%",
+        lms_gear_cg.get_coverage(), lms_drop_cg.get_coverage(), lms_centre_cg.get_coverage(),
+        lms_event_cg.get_coverage())};
   endfunction
 
 endclass

@@ -1,5 +1,89 @@
 // Register map, reset values, access rules and alarm state of the APB slave
 
+// Reset values of the store's configuration words and of the alarm mask, as the register
+// table gives them. Every model and test takes them from here.
+localparam bit [31:0] TB_RESET_GAIN = 32'd1048576;
+localparam bit [31:0] TB_RESET_FRAME_CFG = 32'h0001_0010;
+localparam bit [31:0] TB_RESET_LOOP_CTRL = 32'h0000_0000;
+localparam bit [31:0] TB_RESET_LOOP_ACQ = 32'h000D_0C0C;
+localparam bit [31:0] TB_RESET_LOOP_TRACK = 32'h0014_1414;
+localparam bit [31:0] TB_RESET_LOCK_CFG = 32'h1000_0420;
+localparam bit [31:0] TB_RESET_RUNAWAY_CFG = 32'h0000_0008;
+localparam bit [31:0] TB_RESET_MON_CFG = 32'h0008_0C06;
+localparam bit [31:0] TB_RESET_MON_LEVEL = 32'h0080_0010;
+localparam bit [31:0] TB_RESET_MON_OVR = 32'hFFFF_0003;
+localparam bit [31:0] TB_RESET_DWELL_CFG = 32'h0C83_2080;
+localparam bit [31:0] TB_RESET_CHANGE_CFG = 32'h00B0_0400;
+localparam bit [31:0] TB_RESET_CENTRE_CFG = 32'h0400_0400;
+localparam bit [31:0] TB_RESET_ALARM_MASK = 32'h0000_0FFF;
+localparam bit [31:0] TB_ALARM_BITS = 32'h0000_0FFF;
+localparam int unsigned TB_ALARM_DROP = 11;
+
+// Store words by index, the register offset from 0x100 divided by 4
+localparam int unsigned TB_WORD_GAIN0 = 0;
+localparam int unsigned TB_WORD_OFFSET0 = 4;
+localparam int unsigned TB_WORD_SKEW0 = 8;
+localparam int unsigned TB_WORD_SNAP0 = 12;
+localparam int unsigned TB_WORD_FRAME_CFG = 24;
+localparam int unsigned TB_WORD_LOOP_CTRL = 25;
+localparam int unsigned TB_WORD_LOOP_ACQ = 26;
+localparam int unsigned TB_WORD_LOOP_TRACK = 27;
+localparam int unsigned TB_WORD_LOCK_CFG = 28;
+localparam int unsigned TB_WORD_RUNAWAY_CFG = 29;
+localparam int unsigned TB_WORD_MON_CFG = 30;
+localparam int unsigned TB_WORD_MON_LEVEL = 31;
+localparam int unsigned TB_WORD_MON_OVR = 32;
+localparam int unsigned TB_WORD_DWELL_CFG = 33;
+localparam int unsigned TB_WORD_CHANGE_CFG = 34;
+localparam int unsigned TB_WORD_CENTRE_CFG = 35;
+localparam int unsigned TB_STORE_WORDS = 36;
+
+// Register addresses of the new loop words
+localparam bit [11:0] TB_REG_DWELL_CFG = 12'h184;
+localparam bit [11:0] TB_REG_CHANGE_CFG = 12'h188;
+localparam bit [11:0] TB_REG_CENTRE_CFG = 12'h18C;
+localparam bit [11:0] TB_REG_LOOP_STATE0 = 12'h240;
+localparam bit [11:0] TB_REG_LOOP_GEAR0 = 12'h280;
+
+// Coefficient c counts offsets 0..3, gains 4..7 and skews 8..11, like LOOP_STATE; the store
+// keeps gains first
+function automatic int unsigned tb_coef_word(int c);
+  case (c / 4)
+    0: return TB_WORD_OFFSET0 + c % 4;
+    1: return TB_WORD_GAIN0 + c % 4;
+    default: return TB_WORD_SKEW0 + c % 4;
+  endcase
+endfunction
+
+function automatic int unsigned tb_snap_word(int c);
+  return TB_WORD_SNAP0 + tb_coef_word(c);
+endfunction
+
+// Gain and gain snapshot words are unsigned
+function automatic bit tb_word_is_gain(int unsigned index);
+  return index < TB_WORD_OFFSET0 || (index >= TB_WORD_SNAP0 && index < TB_WORD_SNAP0 + 4);
+endfunction
+
+// Reset value of a store word in the form a read returns
+function automatic bit [31:0] tb_word_reset(int unsigned index, bit gos);
+  if (index < TB_WORD_FRAME_CFG) return tb_word_is_gain(index) ? TB_RESET_GAIN : 32'd0;
+  case (index)
+    TB_WORD_FRAME_CFG: return TB_RESET_FRAME_CFG;
+    TB_WORD_LOOP_CTRL: return TB_RESET_LOOP_CTRL;
+    TB_WORD_LOOP_ACQ: return TB_RESET_LOOP_ACQ;
+    TB_WORD_LOOP_TRACK: return TB_RESET_LOOP_TRACK;
+    TB_WORD_LOCK_CFG: return TB_RESET_LOCK_CFG;
+    TB_WORD_RUNAWAY_CFG: return TB_RESET_RUNAWAY_CFG;
+    TB_WORD_MON_CFG: return TB_RESET_MON_CFG;
+    TB_WORD_MON_LEVEL: return TB_RESET_MON_LEVEL;
+    TB_WORD_MON_OVR: return TB_RESET_MON_OVR;
+    TB_WORD_DWELL_CFG: return TB_RESET_DWELL_CFG;
+    TB_WORD_CHANGE_CFG: return TB_RESET_CHANGE_CFG;
+    TB_WORD_CENTRE_CFG: return TB_RESET_CENTRE_CFG;
+    default: return 32'd0;
+  endcase
+endfunction
+
 typedef enum int {
   REG_RO,
   REG_RW,
@@ -18,7 +102,9 @@ typedef enum int {
   CHECK_RUNAWAY,
   CHECK_MON_CFG,
   CHECK_MON_LEVEL,
-  CHECK_MON_OVR
+  CHECK_MON_OVR,
+  CHECK_DWELL_CFG,
+  CHECK_CHANGE_CFG
 } elb_reg_check_e;
 
 typedef struct {
@@ -88,13 +174,13 @@ class elb_reg_model;
     add("ID", 12'h000, REG_RO, 1'b0, gos ? elb_pkg::ID_VALUE_GOS : elb_pkg::ID_VALUE_GO, '0,
         CHECK_NONE, 1'b0);
     add("VERSION", 12'h004, REG_RO, 1'b0, 32'h0002_0000, '0, CHECK_NONE, 1'b0);
-    add("ALARM", 12'h010, REG_W1C, 1'b0, 32'h0, 32'h0000_07FF, CHECK_NONE, 1'b1);
-    add("ALARM_MASK", 12'h014, REG_RW, 1'b0, 32'h0000_07FF, 32'h0000_07FF, CHECK_NONE, 1'b0);
+    add("ALARM", 12'h010, REG_W1C, 1'b0, 32'h0, TB_ALARM_BITS, CHECK_NONE, 1'b1);
+    add("ALARM_MASK", 12'h014, REG_RW, 1'b0, TB_RESET_ALARM_MASK, TB_ALARM_BITS, CHECK_NONE, 1'b0);
     add("STATUS", 12'h018, REG_RO, 1'b0, 32'h0, '0, CHECK_NONE, 1'b1);
     add("CONV_STATUS", 12'h01C, REG_RO, 1'b0, 32'h0, '0, CHECK_NONE, 1'b1);
     for (int k = 0; k < 4; k++) begin
-      add($sformatf("GAIN%0d", k), 12'h100 + 12'(4 * k), REG_RW, 1'b1, 32'd1048576, '1, CHECK_GAIN,
-          1'b0);
+      add($sformatf("GAIN%0d", k), 12'h100 + 12'(4 * k), REG_RW, 1'b1, TB_RESET_GAIN, '1,
+          CHECK_GAIN, 1'b0);
     end
     for (int k = 0; k < 4; k++) begin
       add($sformatf("OFFSET%0d", k), 12'h110 + 12'(4 * k), REG_RW, 1'b1, 32'd0, '1, CHECK_OFFSET,
@@ -107,7 +193,7 @@ class elb_reg_model;
       end
     end
     for (int k = 0; k < 4; k++) begin
-      add($sformatf("SNAP_GAIN%0d", k), 12'h130 + 12'(4 * k), REG_RW, 1'b1, 32'd1048576, '1,
+      add($sformatf("SNAP_GAIN%0d", k), 12'h130 + 12'(4 * k), REG_RW, 1'b1, TB_RESET_GAIN, '1,
           CHECK_GAIN, 1'b0);
     end
     for (int k = 0; k < 4; k++) begin
@@ -120,16 +206,26 @@ class elb_reg_model;
             1'b0);
       end
     end
-    add("FRAME_CFG", 12'h160, REG_RW, 1'b1, 32'h0001_0010, 32'hFFFF_003F, CHECK_FRAME_CFG, 1'b0);
-    add("LOOP_CTRL", 12'h164, REG_RW, 1'b1, 32'h0, gos ? 32'h0000_0707 : 32'h0000_0303, CHECK_NONE,
+    add("FRAME_CFG", 12'h160, REG_RW, 1'b1, TB_RESET_FRAME_CFG, 32'hFFFF_003F, CHECK_FRAME_CFG,
         1'b0);
-    add("LOOP_ACQ", 12'h168, REG_RW, 1'b1, 32'h000D_0C0C, 32'h001F_1F1F, CHECK_EXPONENTS, 1'b0);
-    add("LOOP_TRACK", 12'h16C, REG_RW, 1'b1, 32'h0010_0F14, 32'h001F_1F1F, CHECK_EXPONENTS, 1'b0);
-    add("LOCK_CFG", 12'h170, REG_RW, 1'b1, 32'h1018_0420, 32'hFFFF_FFFF, CHECK_LOCK_CFG, 1'b0);
-    add("RUNAWAY_CFG", 12'h174, REG_RW, 1'b1, 32'h0000_0008, 32'h0000_00FF, CHECK_RUNAWAY, 1'b0);
-    add("MON_CFG", 12'h178, REG_RW, 1'b1, 32'h0008_0C06, 32'h00FF_0F0F, CHECK_MON_CFG, 1'b0);
-    add("MON_LEVEL", 12'h17C, REG_RW, 1'b1, 32'h0080_0010, 32'h00FF_07FF, CHECK_MON_LEVEL, 1'b0);
-    add("MON_OVR", 12'h180, REG_RW, 1'b1, 32'hFFFF_0003, 32'hFFFF_00FF, CHECK_MON_OVR, 1'b0);
+    add("LOOP_CTRL", 12'h164, REG_RW, 1'b1, TB_RESET_LOOP_CTRL,
+        gos ? 32'h0000_0707 : 32'h0000_0303, CHECK_NONE, 1'b0);
+    add("LOOP_ACQ", 12'h168, REG_RW, 1'b1, TB_RESET_LOOP_ACQ, 32'h001F_1F1F, CHECK_EXPONENTS, 1'b0);
+    add("LOOP_TRACK", 12'h16C, REG_RW, 1'b1, TB_RESET_LOOP_TRACK, 32'h001F_1F1F, CHECK_EXPONENTS,
+        1'b0);
+    add("LOCK_CFG", 12'h170, REG_RW, 1'b1, TB_RESET_LOCK_CFG, 32'hFF00_FFFF, CHECK_LOCK_CFG, 1'b0);
+    add("RUNAWAY_CFG", 12'h174, REG_RW, 1'b1, TB_RESET_RUNAWAY_CFG, 32'h0000_00FF, CHECK_RUNAWAY,
+        1'b0);
+    add("MON_CFG", 12'h178, REG_RW, 1'b1, TB_RESET_MON_CFG, 32'h00FF_0F0F, CHECK_MON_CFG, 1'b0);
+    add("MON_LEVEL", 12'h17C, REG_RW, 1'b1, TB_RESET_MON_LEVEL, 32'h00FF_07FF, CHECK_MON_LEVEL,
+        1'b0);
+    add("MON_OVR", 12'h180, REG_RW, 1'b1, TB_RESET_MON_OVR, 32'hFFFF_00FF, CHECK_MON_OVR, 1'b0);
+    add("DWELL_CFG", TB_REG_DWELL_CFG, REG_RW, 1'b1, TB_RESET_DWELL_CFG, 32'h3FFF_FFFF,
+        CHECK_DWELL_CFG, 1'b0);
+    add("CHANGE_CFG", TB_REG_CHANGE_CFG, REG_RW, 1'b1, TB_RESET_CHANGE_CFG, 32'h0FFF_0FFF,
+        CHECK_CHANGE_CFG, 1'b0);
+    add("CENTRE_CFG", TB_REG_CENTRE_CFG, REG_RW, 1'b1,
+        TB_RESET_CENTRE_CFG, 32'hFFFF_FFFF, CHECK_NONE, 1'b0);
     add("OVR_CAPTURE", 12'h200, REG_W1C, 1'b1, 32'h0, 32'h0000_000F, CHECK_NONE, 1'b1);
     add("FRAME_STATUS", 12'h204, REG_RO, 1'b1, 32'h0001_1000, '0, CHECK_NONE, 1'b1);
     add("DROP_COUNT", 12'h208, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
@@ -140,8 +236,14 @@ class elb_reg_model;
     add("MON_STUCK01", 12'h218, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
     add("MON_STUCK23", 12'h21C, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
     add("MON_MISSING", 12'h220, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
+    // g_0 and s_0 have no loop state, and the skews read the skew loop's acquisition exponent
     for (int c = 0; c < (gos ? 12 : 8); c++) begin
-      add($sformatf("LOOP_STATE%0d", c), 12'h240 + 12'(4 * c), REG_RO, 1'b1, 32'h0000_0C00, '0,
+      add($sformatf("LOOP_STATE%0d", c), TB_REG_LOOP_STATE0 + 12'(4 * c), REG_RO, 1'b1,
+          (c == 4 || c == 8) ? 32'h0 : (c < 8 ? 32'h0000_0C00 : 32'h0000_0D00), '0, CHECK_NONE,
+          1'b0);
+    end
+    for (int c = 0; c < (gos ? 12 : 8); c++) begin
+      add($sformatf("LOOP_GEAR%0d", c), TB_REG_LOOP_GEAR0 + 12'(4 * c), REG_RO, 1'b1, 32'h0, '0,
           CHECK_NONE, 1'b0);
     end
   endfunction
@@ -261,8 +363,14 @@ class elb_reg_model;
       CHECK_LOCK_CFG: begin
         add_field(fields, 0, 8, 2, 255);
         add_field(fields, 8, 8, 0, 255);
-        add_field(fields, 16, 8, 0, 255);
         add_field(fields, 24, 8, 2, 255);
+      end
+      CHECK_DWELL_CFG: begin
+        for (int t = 0; t < 3; t++) add_field(fields, 10 * t, 10, 1, 1023);
+      end
+      CHECK_CHANGE_CFG: begin
+        add_field(fields, 0, 12, 16, 4095);
+        add_field(fields, 16, 12, 1, 4095);
       end
       CHECK_RUNAWAY: add_field(fields, 0, 8, 1, 255);
       CHECK_MON_CFG: begin
@@ -307,9 +415,9 @@ class elb_reg_model;
           field = field_value(merged, fields[f]);
           if (field < fields[f].low || field > fields[f].high) return 1'b0;
         end
-        // The balance bound may not exceed the drop bound, which stays under N_lock
-        if (check == CHECK_LOCK_CFG && merged[15:8] > merged[23:16]) return 1'b0;
-        if (check == CHECK_LOCK_CFG && merged[23:16] >= merged[7:0]) return 1'b0;
+        // B may not exceed N_lock, and the change bound stays under the change block
+        if (check == CHECK_LOCK_CFG && merged[15:8] > merged[7:0]) return 1'b0;
+        if (check == CHECK_CHANGE_CFG && merged[27:16] >= merged[11:0]) return 1'b0;
         return 1'b1;
       end
     endcase
@@ -354,13 +462,14 @@ class elb_reg_model;
     return 1'b0;
   endfunction
 
-  // Loop state of a coefficient whose loop has not stepped: the acquisition exponent of its type
+  // Loop state of a coefficient whose loop has not stepped: the acquisition exponent of its
+  // type, and 0 for g_0 and s_0
   function bit [31:0] loop_state(int unsigned coef);
     bit [31:0] state;
     bit [31:0] acquisition;
     acquisition = value[word_of(12'h168)];
     state = '0;
-    state[12:8] = acquisition[8*(coef/elb_pkg::SUBADCS)+:5];
+    if (coef != 4 && coef != 8) state[12:8] = acquisition[8*(coef/elb_pkg::SUBADCS)+:5];
     return state;
   endfunction
 
@@ -370,7 +479,8 @@ class elb_reg_model;
     if (!lookup(addr, info)) return '0;
     if (info.name == "STATUS") return expected_status();
     if (info.name == "CONV_STATUS") return expected_conv_status();
-    if (info.addr >= 12'h240) return loop_state((info.addr - 12'h240) >> 2);
+    if (info.addr >= TB_REG_LOOP_GEAR0) return 32'h0;
+    if (info.addr >= TB_REG_LOOP_STATE0) return loop_state((info.addr - TB_REG_LOOP_STATE0) >> 2);
     return value[word_of(addr)];
   endfunction
 
