@@ -30,7 +30,7 @@ function automatic bit [2:0] lms_tb_all_types(elb_env env);
 endfunction
 
 function automatic bit [APB_ADDR_W-1:0] lms_tb_coef_addr(int c);
-  return REG_CONV_BASE + APB_ADDR_W'(4 * coef_index(c));
+  return REG_CONV_BASE + APB_ADDR_W'(4 * tb_coef_word(c));
 endfunction
 
 function automatic string lms_tb_type_name(int t);
@@ -111,6 +111,28 @@ task automatic lms_tb_wait_quiet(elb_env env, int unsigned margin = 80);
   if (!quiet) env.fail("lms: no quiet stretch for register reads in 4000 beats");
 endtask
 
+// LOOP_STATE[c] and LOOP_GEAR[c] against the model's history over each read
+task automatic lms_tb_read_loop(elb_env env, int c, output bit [31:0] state_value,
+                                output bit [31:0] gear_value, input string when);
+  elb_apb_access_t item;
+  longint unsigned low;
+  longint unsigned high;
+  lms_tb_read(env, TB_REG_LOOP_STATE0 + APB_ADDR_W'(4 * c), state_value);
+  item = env.apb.last();
+  low  = env.conv.first_edge_after(item.start_time);
+  high = env.conv.last_edge_before(item.ready_time);
+  if (!env.lms_model.loop_state_matches(c, state_value, low > 0 ? low - 1 : 0, high))
+    env.fail($sformatf("lms: %s: LOOP_STATE[%0d] reads 0x%08h, model 0x%08h", when, c,
+                       state_value, env.lms_model.loop_state_word(c)));
+  lms_tb_read(env, TB_REG_LOOP_GEAR0 + APB_ADDR_W'(4 * c), gear_value);
+  item = env.apb.last();
+  low  = env.conv.first_edge_after(item.start_time);
+  high = env.conv.last_edge_before(item.ready_time);
+  if (!env.lms_model.loop_gear_matches(c, gear_value, low > 0 ? low - 1 : 0, high))
+    env.fail($sformatf("lms: %s: LOOP_GEAR[%0d] reads 0x%08h, model 0x%08h", when, c, gear_value,
+                       env.lms_model.loop_gear_word(c)));
+endtask
+
 // Coefficients read over APB against the model, then LOOP_STATE and LOOP_SUMMARY against the
 // model's history over each read
 task automatic lms_tb_check_registers(elb_env env, string when);
@@ -125,25 +147,21 @@ task automatic lms_tb_check_registers(elb_env env, string when);
   // A read takes a dozen converter cycles and the whole check several windows' worth of
   // hundreds, so a step may land during a read: the value before or after it is accepted
   for (int c = 0; c < coefs; c++) begin
-    expected = env.lms_model.store[coef_index(c)];
+    expected = env.lms_model.store[tb_coef_word(c)];
     lms_tb_read(env, lms_tb_coef_addr(c), value);
-    if (value !== expected && value !== env.lms_model.store[coef_index(c)])
+    if (value !== expected && value !== env.lms_model.store[tb_coef_word(c)])
       env.fail($sformatf("lms: %s: coefficient %0d reads 0x%08h, model 0x%08h", when, c, value,
-                         env.lms_model.store[coef_index(c)]));
-    expected = env.lms_model.store[snap_index(c)];
-    lms_tb_read(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * WORD_SNAP_GAIN), value);
-    if (value !== expected && value !== env.lms_model.store[snap_index(c)])
+                         env.lms_model.store[tb_coef_word(c)]));
+    expected = env.lms_model.store[tb_snap_word(c)];
+    lms_tb_read(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * TB_WORD_SNAP0), value);
+    if (value !== expected && value !== env.lms_model.store[tb_snap_word(c)])
       env.fail($sformatf("lms: %s: snapshot %0d reads 0x%08h, model 0x%08h", when, c, value,
-                         env.lms_model.store[snap_index(c)]));
+                         env.lms_model.store[tb_snap_word(c)]));
   end
   for (int c = 0; c < coefs; c++) begin
-    lms_tb_read(env, REG_LOOP_STATE0 + APB_ADDR_W'(4 * c), value);
-    item = env.apb.last();
-    low  = env.conv.first_edge_after(item.start_time);
-    high = env.conv.last_edge_before(item.ready_time);
-    if (!env.lms_model.loop_state_matches(c, value, low > 0 ? low - 1 : 0, high))
-      env.fail($sformatf("lms: %s: LOOP_STATE[%0d] reads 0x%08h, model 0x%08h", when, c, value,
-                         env.lms_model.loop_state_word(c)));
+    bit [31:0] state_value;
+    bit [31:0] gear_value;
+    lms_tb_read_loop(env, c, state_value, gear_value, when);
   end
   lms_tb_read(env, REG_LOOP_SUMMARY, value);
   item = env.apb.last();
@@ -175,7 +193,7 @@ function automatic longint lms_tb_relative(elb_env env, int c);
 endfunction
 
 // One known mismatch: the coefficient that corrects it must move the right way
-task automatic lms_direction(elb_env env, int t);
+task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0);
   int k;
   int sign;
   int c;
@@ -224,7 +242,12 @@ task automatic lms_direction(elb_env env, int t);
   // tones below fs/5
   if (t == LOOP_SKEW) begin
     env.conv.set_multitone(7, -6.0);
-    foreach (env.conv.tone_freq[i]) env.conv.tone_freq[i] = elb_conv_model::uniform(0.05, 0.2);
+    foreach (env.conv.tone_freq[i])
+      env.conv.tone_freq[i] = elb_conv_model::uniform(0.05, full_band ? 0.45 : 0.2);
+    if (full_band) begin
+      env.conv.tone_freq[0] = 0.05;
+      env.conv.tone_freq[1] = 0.45;
+    end
     lms_tb_setup(env, 0);
   end else begin
     lms_tb_setup(env);
@@ -319,7 +342,7 @@ task automatic lms_runaway(elb_env env);
   $display("lms: offset %0d pushed towards %0d LSB", k, sign * 100);
   lms_tb_setup(env);
   lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * 30000));
-  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * WORD_SNAP_GAIN), 32'(sign * 31500));
+  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * TB_WORD_SNAP0), 32'(sign * 31500));
   lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
 
@@ -333,7 +356,7 @@ task automatic lms_runaway(elb_env env);
   lms_tb_check_registers(env, "after the first runaway");
 
   // Snapshot at the bound, written while the coefficient climbs again
-  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * WORD_SNAP_GAIN),
+  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * TB_WORD_SNAP0),
                32'(sign > 0 ? OFFSET_MAX : OFFSET_MIN));
   lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
   limit_beat = env.conv.next_beat() + 40 * VOTE_WINDOW;
@@ -514,14 +537,14 @@ task automatic lms_adc_reset(elb_env env);
       $display("lms: round 0: LOOP_CTRL write in the first cycle after the reset: %s",
                slverr ? "pslverr" : "okay");
     end else begin
-      env.write_reg(REG_LOOP_ACQ, LOOP_ACQ_RESET, slverr);
+      env.write_reg(REG_LOOP_ACQ, TB_RESET_LOOP_ACQ, slverr);
       $display("lms: round 1: LOOP_ACQ write in the first cycle after the reset: %s",
                slverr ? "pslverr" : "okay");
     end
     env.read_reg(REG_LOOP_CTRL, value, slverr);
-    if (!slverr && value !== env.lms_model.store[WORD_LOOP_CTRL])
+    if (!slverr && value !== env.lms_model.store[TB_WORD_LOOP_CTRL])
       env.fail($sformatf("lms: LOOP_CTRL reads 0x%08h after the reset, model 0x%08h", value,
-                         env.lms_model.store[WORD_LOOP_CTRL]));
+                         env.lms_model.store[TB_WORD_LOOP_CTRL]));
     void'(stream_tb_start_train(env, 16));
     stream_tb_wait_lock(env, 400);
     lms_tb_wait_gate_down(env);
@@ -623,6 +646,530 @@ task automatic lms_converge(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// Short lock and a fast gear ladder: two alternating steps lock a coefficient, the lock block is
+// 8 steps with a bound of 2, gear g is held for D * 2^g steps and the gears stop `gears` above
+// acquisition. The change block defaults to one that never drops.
+task automatic lms_tb_short_ladder(elb_env env, int unsigned dwell, int unsigned gears,
+                                   int unsigned change_length = 4095,
+                                   int unsigned change_bound = 4094);
+  bit [31:0] acquisition;
+  bit [31:0] track;
+  acquisition = env.lms_model.store[TB_WORD_LOOP_ACQ];
+  track = '0;
+  for (int t = 0; t < LOOP_TYPES; t++) track[8*t+:5] = 5'(acquisition[8*t+:5] + gears);
+  lms_tb_write(env, REG_LOCK_CFG, 32'h0200_0208);
+  lms_tb_write(env, TB_REG_DWELL_CFG, {2'b00, 10'(dwell), 10'(dwell), 10'(dwell)});
+  lms_tb_write(env, REG_LOOP_TRACK, track);
+  lms_tb_write(env, TB_REG_CHANGE_CFG, {4'h0, 12'(change_bound), 4'h0, 12'(change_length)});
+endtask
+
+// Until the model's coefficient c is locked at the given gear or above, or the beats run out
+task automatic lms_tb_wait_gear(elb_env env, int c, int unsigned gear, longint unsigned beats,
+                                string what);
+  longint unsigned limit;
+  limit = env.conv.next_beat() + beats;
+  while (!(env.lms_model.state[c].locked && env.lms_model.state[c].gear >= gear) &&
+         env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  if (!(env.lms_model.state[c].locked && env.lms_model.state[c].gear >= gear))
+    env.fail($sformatf("lms: %s: coefficient %0d not at gear %0d in %0d beats; stimulus error",
+                       what, c, gear, beats));
+endtask
+
+// Small mismatches of every kind, so the loops settle within a few dozen windows
+function automatic void lms_tb_small_mismatch(elb_env env);
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  for (int k = 0; k < SUBADCS; k++) begin
+    env.conv.offset_error[k] = ($urandom_range(1) ? 1.0 : -1.0) * real'($urandom_range(12, 4));
+    if (k != 0) env.conv.gain_error[k] = elb_conv_model::uniform(-0.004, 0.004);
+  end
+endfunction
+
+// Every gear change of one loop type is read back at once: LOOP_GEAR shows the new gear with the
+// dwell at zero and LOOP_STATE the exponent a + gear, and at the top gear the dwell stays at zero
+task automatic lms_gear_ladder(elb_env env, int t);
+  int unsigned gears;
+  int unsigned seen;
+  int unsigned checked;
+  int unsigned acquisition;
+  longint unsigned limit;
+  elb_lms_event_t change;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  bit all_top;
+
+  gears = 3;
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  lms_tb_short_ladder(env, 1, gears);
+  acquisition = env.lms_model.acq_exponent(t);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001 << t));
+
+  seen = env.lms_model.gear_events.size();
+  checked = 0;
+  limit = env.conv.next_beat() + 90 * VOTE_WINDOW;
+  all_top = 1'b0;
+  while (!all_top && env.conv.next_beat() < limit) begin
+    if (env.lms_model.gear_events.size() > seen) begin
+      change = env.lms_model.gear_events[seen];
+      seen++;
+      // The read ends a few dozen edges after the change, long before the next step
+      lms_tb_read_loop(env, change.c, state_value, gear_value, "after a gear change");
+      if (gear_value[3:0] != 4'(change.gear_after) || gear_value[29:12] != 0)
+        env.fail($sformatf("lms: coefficient %0d went from gear %0d to %0d, LOOP_GEAR reads 0x%08h",
+                           change.c, change.gear_before, change.gear_after, gear_value));
+      if (state_value[12:8] != 5'(acquisition + change.gear_after) || !state_value[0])
+        env.fail($sformatf("lms: coefficient %0d at gear %0d, LOOP_STATE reads 0x%08h", change.c,
+                           change.gear_after, state_value));
+      if (change.gear_after != change.gear_before + 1)
+        env.fail($sformatf("lms: coefficient %0d changed from gear %0d to %0d with no drop",
+                           change.c, change.gear_before, change.gear_after));
+      checked++;
+    end else begin
+      @(posedge env.adc_vif.clk);
+    end
+    all_top = 1'b1;
+    for (int k = 0; k < SUBADCS; k++) begin
+      if (!elb_lms_model::decision_driven(t * SUBADCS + k)) continue;
+      if (env.lms_model.state[t*SUBADCS+k].gear < gears) all_top = 1'b0;
+    end
+  end
+  $display("lms: %0d gear changes read back, %0d gear events in the model", checked, seen);
+  if (!all_top) env.fail($sformatf("lms: the %s loop did not reach gear %0d; stimulus error",
+                                   lms_tb_type_name(t), gears));
+
+  // At the tracking exponent the dwell stays at zero
+  lms_tb_wait_windows(env, t, 3);
+  for (int k = 0; k < SUBADCS; k++) begin
+    if (!elb_lms_model::decision_driven(t * SUBADCS + k)) continue;
+    lms_tb_read_loop(env, t * SUBADCS + k, state_value, gear_value, "at the top gear");
+    if (env.lms_model.state[t*SUBADCS+k].locked &&
+        (gear_value[3:0] != 4'(gears) || gear_value[29:12] != 0))
+      env.fail($sformatf("lms: coefficient %0d at the top gear, LOOP_GEAR reads 0x%08h",
+                         t * SUBADCS + k, gear_value));
+  end
+  lms_tb_check_registers(env, "after the ladder");
+  lms_tb_finish(env);
+endtask
+
+// A real mismatch step after the ladder: the change block of 16 steps ends over its bound of 8,
+// the gear falls one with the dwell restarted, and a drop at gear 0 returns to ACQUIRE. Both
+// raise the drop alarm.
+task automatic lms_drop(elb_env env);
+  int k;
+  int c;
+  int sign;
+  int unsigned seen;
+  int unsigned acquisition;
+  longint unsigned limit;
+  bit found_above;
+  bit found_zero;
+  elb_lms_event_t drop;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  bit [31:0] alarm;
+
+  k = $urandom_range(3);
+  c = COEF_OFFSET0 + k;
+  sign = $urandom_range(1) ? 1 : -1;
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  // A dwell longer than the change block, so that one-way steps drop before the gear can climb
+  // back
+  lms_tb_short_ladder(env, 17, 1, 16, 8);
+  acquisition = env.lms_model.acq_exponent(LOOP_OFFSET);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  lms_tb_wait_gear(env, c, 1, 90 * VOTE_WINDOW, "ladder before the step");
+
+  // The mismatch steps by 24 LSB, about 100 steps at gear 1
+  lms_tb_wait_quiet(env);
+  lms_tb_write(env, REG_ALARM, 32'h1 << TB_ALARM_DROP);
+  $display("lms: offset %0d at gear %0d, mismatch steps by %0d LSB", k,
+           env.lms_model.state[c].gear, sign * 24);
+  seen = env.lms_model.drop_events.size();
+  env.conv.offset_error[k] += sign * 24.0;
+
+  found_above = 1'b0;
+  found_zero = 1'b0;
+  limit = env.conv.next_beat() + 90 * VOTE_WINDOW;
+  while (!found_zero && env.conv.next_beat() < limit) begin
+    if (env.lms_model.drop_events.size() <= seen) begin
+      @(posedge env.adc_vif.clk);
+      continue;
+    end
+    drop = env.lms_model.drop_events[seen];
+    seen++;
+    if (drop.c != c) continue;
+    lms_tb_read_loop(env, c, state_value, gear_value, "after a drop");
+    if (gear_value[7:4] != 4'(env.lms_model.state[c].drop_count))
+      env.fail($sformatf("lms: drop count of coefficient %0d reads %0d, model %0d", c,
+                         gear_value[7:4], env.lms_model.state[c].drop_count));
+    if (drop.gear_before > 0) begin
+      if (gear_value[3:0] != 4'(drop.gear_before - 1) || gear_value[29:12] != 0 ||
+          !state_value[0])
+        env.fail($sformatf("lms: drop at gear %0d: LOOP_GEAR 0x%08h LOOP_STATE 0x%08h",
+                           drop.gear_before, gear_value, state_value));
+      if (!found_above) begin
+        env.wait_adc(100);
+        lms_tb_read(env, REG_ALARM, alarm);
+        if (!alarm[TB_ALARM_DROP])
+          env.fail($sformatf("lms: ALARM 0x%08h after a drop at gear %0d", alarm,
+                             drop.gear_before));
+        lms_tb_write(env, REG_ALARM, 32'h1 << TB_ALARM_DROP);
+      end
+      found_above = 1'b1;
+    end else begin
+      if (state_value[0] || state_value[12:8] != 5'(acquisition) || gear_value[3:0] != 0 ||
+          gear_value[29:12] != 0)
+        env.fail($sformatf("lms: drop at gear 0: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h", state_value,
+                           gear_value));
+      env.wait_adc(100);
+      lms_tb_read(env, REG_ALARM, alarm);
+      if (!alarm[TB_ALARM_DROP])
+        env.fail($sformatf("lms: ALARM 0x%08h after a drop at gear 0", alarm));
+      found_zero = 1'b1;
+    end
+  end
+  $display("lms: drops %0d, gears down %0d, unlocks %0d", env.lms_model.drops,
+           env.lms_model.gear_downs, env.lms_model.unlocks);
+  if (!found_above) env.fail("lms: no drop above gear 0 after the mismatch step; stimulus error");
+  if (!found_zero) env.fail("lms: no drop at gear 0 after the mismatch step; stimulus error");
+  lms_tb_check_registers(env, "after the drops");
+  lms_tb_finish(env);
+endtask
+
+// An APB write of a coefficient in the middle of its dwell returns it to ACQUIRE with gear,
+// dwell and drop count at zero
+task automatic lms_apb_restart(elb_env env);
+  int k;
+  int c;
+  int t;
+  longint value;
+  longint limit;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+
+  t = env.cfg.is_gos() ? $urandom_range(2) : $urandom_range(1);
+  k = (t == LOOP_OFFSET) ? $urandom_range(3) : $urandom_range(3, 1);
+  c = t * SUBADCS + k;
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  lms_tb_short_ladder(env, 2, 4);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env)));
+  lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, "ladder");
+
+  // Mid-dwell: at gear 1 or above with some dwell counted, and far from the next close
+  limit = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (env.lms_model.state[c].dwell == 0 && env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  lms_tb_wait_quiet(env, 200);
+  lms_tb_read_loop(env, c, state_value, gear_value, "before the write");
+  $display("lms: coefficient %0d before the write: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h", c,
+           state_value, gear_value);
+  if (gear_value[29:12] == 0 || gear_value[3:0] == 0)
+    env.fail("lms: coefficient not in the middle of a dwell; stimulus error");
+
+  value = env.lms_model.coef_value(c) + (($urandom_range(1) ? 1 : -1) * 64);
+  value = elb_lms_model::limit(value, elb_lms_model::coef_low(c), elb_lms_model::coef_high(c));
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(value));
+  lms_tb_read_loop(env, c, state_value, gear_value, "after the write");
+  if (state_value != {19'd0, 5'(env.lms_model.acq_exponent(t)), 8'd0} || gear_value != 0)
+    env.fail($sformatf("lms: after the write of coefficient %0d: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                       c, state_value, gear_value));
+  lms_tb_wait_windows(env, t, 3);
+  lms_tb_check_registers(env, "after the write");
+  lms_tb_finish(env);
+endtask
+
+// Aims a write of one coefficient at the edge `slot_offset` after the close of loop type t and
+// reports whether it landed there
+task automatic lms_tb_aim_write(elb_env env, int t, int unsigned slot_offset, int c,
+                                ref int delay, output bit on_target);
+  longint unsigned close;
+  longint unsigned target;
+  longint unsigned call_edge;
+  longint unsigned landed;
+  int unsigned bridge_before;
+  longint value;
+  do begin
+    @(posedge env.adc_vif.clk);
+    #1;
+    close = env.lms_model.close_estimate(t);
+  end while (close == 0 || close < env.lms_model.last_edge + delay + 20);
+  target = close + slot_offset;
+  while (env.conv.next_beat() + longint'(delay) < target) @(posedge env.adc_vif.clk);
+  #($urandom_range(10000) * 1ps);
+  value = env.lms_model.coef_value(c) + (($urandom_range(1) ? 1 : -1) * 300);
+  value = elb_lms_model::limit(value, elb_lms_model::coef_low(c), elb_lms_model::coef_high(c));
+  bridge_before = env.lms_model.bridge_writes.size();
+  call_edge = env.conv.next_beat();
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(value));
+  on_target = 1'b0;
+  if (env.lms_model.bridge_writes.size() == bridge_before) begin
+    env.fail("lms: an accepted coefficient write never reached the store probe");
+    return;
+  end
+  landed = env.lms_model.bridge_writes[$].edge_number;
+  // Next time, aim with the delay just seen
+  delay = int'(landed - call_edge);
+  on_target = landed == target;
+endtask
+
+// Common centring of the gain set (and of the skew set in GOS): outside the dead band all four
+// coefficients move by the common step, inside it none does, and a bridge write that lands on one
+// coefficient's centring slot wins while the other three move
+task automatic lms_centring(elb_env env);
+  bit [31:0] value;
+  longint g0;
+  longint s0;
+  int unsigned gain_windows;
+  int unsigned skew_windows;
+  int delay;
+  bit on_target;
+  int unsigned hits;
+  int unsigned drops_before;
+  int k;
+  longint unsigned drop_edge;
+
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  // No lock, so no snapshot cycle moves the centring slots
+  lms_tb_write(env, REG_LOCK_CFG, 32'hFF00_00FF);
+  lms_tb_write(env, REG_GAIN0 + 4, 32'(TB_LMS_GAIN_ONE + 4000));
+  if (env.cfg.is_gos()) lms_tb_write(env, REG_SKEW0 + 4, 32'd3000);
+
+  // Outside the dead band: g_0 and s_0 move down by one step of the acquisition exponent
+  g0 = env.lms_model.coef_value(COEF_GAIN0);
+  s0 = env.lms_model.coef_value(COEF_SKEW0);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env) & 3'b110));
+  // Gain and skew count the same beats here, so they close together, and the reads end long
+  // before the next close
+  lms_tb_wait_windows(env, LOOP_GAIN, 1);
+  env.wait_adc(40);
+  lms_tb_read(env, REG_GAIN0, value);
+  if (longint'(value) != g0 - (longint'(1) << (STEP_UNIT_SHIFT - 12)))
+    env.fail($sformatf("lms: g_0 reads %0d after one window outside the dead band, from %0d", value,
+                       g0));
+  if (env.cfg.is_gos()) begin
+    lms_tb_read(env, REG_SKEW0, value);
+    if (longint'($signed(value)) != s0 - (longint'(1) << (STEP_UNIT_SHIFT - 13)))
+      env.fail($sformatf("lms: s_0 reads %0d after one window outside the dead band, from %0d",
+                         $signed(value), s0));
+  end
+  lms_tb_wait_windows(env, LOOP_GAIN, 2);
+
+  // Inside a wide dead band g_0 and s_0 stay put
+  lms_tb_write(env, TB_REG_CENTRE_CFG, 32'hFFFF_FFFF);
+  lms_tb_wait_quiet(env);
+  g0 = env.lms_model.coef_value(COEF_GAIN0);
+  s0 = env.lms_model.coef_value(COEF_SKEW0);
+  gain_windows = env.lms_model.windows[LOOP_GAIN];
+  skew_windows = env.lms_model.windows[LOOP_SKEW];
+  lms_tb_wait_windows(env, LOOP_GAIN, 3);
+  lms_tb_wait_quiet(env);
+  lms_tb_read(env, REG_GAIN0, value);
+  if (longint'(value) != g0) env.fail($sformatf("lms: g_0 moved inside the dead band: %0d to %0d", g0, value));
+  if (env.cfg.is_gos() && env.lms_model.windows[LOOP_SKEW] > skew_windows) begin
+    lms_tb_read(env, REG_SKEW0, value);
+    if (longint'($signed(value)) != s0)
+      env.fail($sformatf("lms: s_0 moved inside the dead band: %0d to %0d", s0, $signed(value)));
+  end
+
+  // Bridge writes aimed at a centring slot of the gain set: offsets off, so the sequence is
+  // three gain decision slots and then the centring slots of g_0..g_3
+  lms_tb_write(env, TB_REG_CENTRE_CFG, 32'h0000_0000);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b010));
+  lms_tb_wait_windows(env, LOOP_GAIN, 1);
+  delay = 6;
+  hits = 0;
+  for (int attempt = 0; attempt < 40 && hits < 4; attempt++) begin
+    k = $urandom_range(3);
+    drops_before = env.lms_model.centre_drops_same;
+    lms_tb_aim_write(env, LOOP_GAIN, 2 + 3 + k, COEF_GAIN0 + k, delay, on_target);
+    if (on_target && env.lms_model.centre_drops_same != drops_before) begin
+      hits++;
+      drop_edge = env.lms_model.last_centre_drop;
+      $display("lms: bridge write of g_%0d won its centring slot on edge %0d", k, drop_edge);
+    end
+    env.wait_adc(20);
+  end
+  if (hits == 0) env.fail("lms: no bridge write landed on a centring slot");
+  lms_tb_check_registers(env, "after the centring");
+  lms_tb_finish(env);
+endtask
+
+// Hold, disable and converter reset of a coefficient in the middle of its dwell: a hold freezes
+// the dwell, a disable and a reset return the state to reset
+task automatic lms_dwell_events(elb_env env);
+  int c;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  bit [31:0] held_value;
+  bit [2:0] all;
+  longint limit;
+
+  c = COEF_OFFSET0 + $urandom_range(3);
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  env.sb.drops_forbidden = 1'b0;
+  all = lms_tb_all_types(env);
+  lms_tb_short_ladder(env, 2, 4);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b011));
+  lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, "ladder");
+  limit = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (env.lms_model.state[c].dwell == 0 && env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+
+  // Hold offsets for three gain windows: the dwell stays where it was
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b011, 3'b001));
+  env.wait_adc(40);
+  lms_tb_read_loop(env, c, state_value, held_value, "on hold");
+  lms_tb_wait_windows(env, LOOP_GAIN, 3);
+  lms_tb_read_loop(env, c, state_value, gear_value, "after the hold");
+  if (gear_value != held_value || held_value[29:12] == 0)
+    env.fail($sformatf("lms: LOOP_GEAR[%0d] 0x%08h on hold, 0x%08h three windows later", c,
+                       held_value, gear_value));
+
+  // Disable mid-dwell: every offset state returns to reset
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b011));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 1);
+  while (env.lms_model.state[c].dwell == 0 || !env.lms_model.state[c].locked)
+    @(posedge env.adc_vif.clk);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b010));
+  env.wait_adc(40);
+  for (int k = 0; k < SUBADCS; k++) begin
+    lms_tb_read_loop(env, COEF_OFFSET0 + k, state_value, gear_value, "after the disable");
+    if (state_value != {19'd0, 5'(env.lms_model.acq_exponent(LOOP_OFFSET)), 8'd0} ||
+        gear_value != 0)
+      env.fail($sformatf("lms: offset %0d disabled: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h", k,
+                         state_value, gear_value));
+  end
+
+  // Converter reset mid-dwell, then every loop register reads its reset value
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b011));
+  lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, "ladder after the disable");
+  env.conv.sync_enable = 1'b0;
+  env.wait_adc(100);
+  env.clear_of_edges();
+  env.set_adc_reset(1'b1);
+  env.wait_adc(20);
+  env.clear_of_edges();
+  env.set_adc_reset(1'b0);
+  env.wait_adc(400);
+  for (int cc = 0; cc < env.lms_model.coefs(); cc++) begin
+    lms_tb_read_loop(env, cc, state_value, gear_value, "after the converter reset");
+    if (gear_value != 0 || state_value[0] || state_value[31:16] != 0)
+      env.fail($sformatf("lms: coefficient %0d after the reset: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                         cc, state_value, gear_value));
+  end
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 400);
+  lms_tb_wait_gate_down(env);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 3, 16000);
+  lms_tb_check_registers(env, "after the reset");
+  lms_tb_finish(env, 1'b0);
+endtask
+
+// A locked coefficient on a high gear driven into its clamp runs away: the snapshot is restored,
+// the runaway alarm rises and the state returns to reset
+task automatic lms_runaway_locked(elb_env env);
+  int k;
+  int c;
+  int sign;
+  bit [31:0] alarm;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  longint limit;
+  k = $urandom_range(3);
+  c = COEF_OFFSET0 + k;
+  sign = $urandom_range(1) ? 1 : -1;
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  env.conv.offset_error[k] = sign * 56.0;
+  lms_tb_setup(env);
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * 28000));
+  lms_tb_short_ladder(env, 1, 2);
+  lms_tb_write(env, REG_RUNAWAY_CFG, 32'd4);
+  lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  lms_tb_wait_gear(env, c, 2, 100 * VOTE_WINDOW, "ladder");
+
+  // The mismatch moves past the clamp
+  env.conv.offset_error[k] = sign * 90.0;
+  limit = env.conv.next_beat() + 120 * VOTE_WINDOW;
+  while (env.lms_model.runaway_events.size() == 0 && env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  if (env.lms_model.runaway_events.size() == 0) begin
+    env.fail("lms: no runaway in the model; stimulus error");
+  end else begin
+    $display("lms: runaway of coefficient %0d at gear %0d on edge %0d",
+             env.lms_model.runaway_events[0].c, env.lms_model.runaway_events[0].gear_before,
+             env.lms_model.runaway_events[0].edge_number);
+    lms_tb_read_loop(env, c, state_value, gear_value, "after the runaway");
+    env.wait_adc(100);
+    lms_tb_read(env, REG_ALARM, alarm);
+    if (!alarm[ALARM_RUNAWAY]) env.fail($sformatf("lms: ALARM 0x%08h after a runaway", alarm));
+  end
+  lms_tb_check_registers(env, "after the runaway");
+  lms_tb_finish(env);
+endtask
+
+// Sparse clipping of lane 0 under the gate's rate: the clipped beat and, for skew, its
+// neighbours do not count, so s_3 stays still. The model checks every step; the test bounds the
+// net movement of s_3 against the other skews.
+task automatic lms_clip_lane0(elb_env env);
+  longint unsigned first;
+  longint unsigned beat;
+  longint start_s3;
+  longint start_others;
+  longint moved;
+  longint step;
+  int unsigned clipped;
+  int unsigned window_count;
+
+  if (!env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  lms_tb_setup(env);
+  lms_tb_write(env, TB_REG_CENTRE_CFG, 32'hFFFF_FFFF);
+
+  // Lane 0 of every 30th to 50th beat at positive full scale with its over-range bit, built
+  // ahead of the port
+  first = env.conv.next_beat() + 64;
+  window_count = 40;
+  clipped = 0;
+  beat = first;
+  while (beat < first + window_count * (VOTE_WINDOW + 40)) begin
+    while (env.conv.beats.size() <= beat)
+      env.conv.beats.push_back(env.conv.make_beat(env.conv.beats.size()));
+    env.conv.beats[beat].sample[0] = 12'h7FF;
+    env.conv.beats[beat].over_range[0] = 1'b1;
+    clipped++;
+    beat += 30 + $urandom_range(20);
+  end
+  start_s3 = env.lms_model.coef_value(COEF_SKEW0 + 3);
+  start_others = (env.lms_model.coef_value(COEF_SKEW0 + 1) + env.lms_model.coef_value(COEF_SKEW0 + 2)) / 2;
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b100));
+  lms_tb_wait_windows(env, LOOP_SKEW, window_count);
+  step = longint'(1) << (STEP_UNIT_SHIFT - env.lms_model.acq_exponent(LOOP_SKEW));
+  moved = ((env.lms_model.coef_value(COEF_SKEW0 + 3) - start_s3) -
+           ((env.lms_model.coef_value(COEF_SKEW0 + 1) + env.lms_model.coef_value(COEF_SKEW0 + 2)) / 2 -
+            start_others)) / step;
+  $display("lms: %0d clipped beats, s_3 moved %0d steps against s_1 and s_2 in %0d windows, %0d skew beats skipped next to over-range, %0d gated",
+           clipped, moved, window_count, env.lms_model.beats_neighbour, env.lms_model.beats_gated);
+  if (env.lms_model.beats_neighbour == 0)
+    env.fail("lms: no skew beat was skipped next to an over-range beat; stimulus error");
+  if (moved > 16 || moved < -16)
+    env.fail($sformatf("lms: s_3 drifted %0d steps under sparse lane-0 clipping", moved));
+  lms_tb_check_registers(env, "after the clipping");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -636,6 +1183,15 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_adc_reset": lms_adc_reset(env);
     "lms_upset": lms_upset(env);
     "lms_converge": lms_converge(env);
+    "lms_gear_offset": lms_gear_ladder(env, LOOP_OFFSET);
+    "lms_gear_gain": lms_gear_ladder(env, LOOP_GAIN);
+    "lms_drop": lms_drop(env);
+    "lms_apb_restart": lms_apb_restart(env);
+    "lms_centring": lms_centring(env);
+    "lms_dwell_events": lms_dwell_events(env);
+    "lms_runaway_locked": lms_runaway_locked(env);
+    "lms_clip_lane0": lms_clip_lane0(env);
+    "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);
     default: known = 1'b0;
   endcase
 endtask

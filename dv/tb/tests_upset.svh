@@ -524,6 +524,72 @@ task automatic upset_sync_copies(elb_env env);
     env.fail($sformatf("upset: only %0d blocks on the stream", env.frame_model.accepted_blocks));
 endtask
 
+// Single upsets in one copy of the loop words (DWELL_CFG, CHANGE_CFG, CENTRE_CFG) and of every
+// estimator register, while the loops climb their gears: no step and no output sample changes.
+// A store word keeps its flipped copy until the scrubber repairs it, so those upsets are spaced
+// by more than one scrub pass.
+task automatic upset_loop_words(elb_env env);
+  int sites[$];
+  int word_sites[$];
+  string words[$];
+  int unsigned applied;
+  int unsigned done;
+  int unsigned copy;
+  bit [31:0] flip;
+
+  env.conv.randomize_mismatch(0.01, 16.0, 0.004, 0.5);
+  lms_tb_setup(env);
+  lms_tb_short_ladder(env, 2, 4, 64, 40);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env)));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 12, 40 * VOTE_WINDOW);
+
+  foreach (upset_paths[i]) begin
+    if (upset_kinds[i] != UPSET_WORD) continue;
+    if (stream_tb_contains(upset_paths[i], $sformatf("gen_word[%0d]", TB_WORD_DWELL_CFG)) ||
+        stream_tb_contains(upset_paths[i], $sformatf("gen_word[%0d]", TB_WORD_CHANGE_CFG)) ||
+        stream_tb_contains(upset_paths[i], $sformatf("gen_word[%0d]", TB_WORD_CENTRE_CFG)))
+      word_sites.push_back(i);
+  end
+  $display("upset: %0d loop word sites", word_sites.size());
+  if (word_sites.size() != 3) env.fail($sformatf("upset: %0d of the 3 loop words found in the store",
+                                                 word_sites.size()));
+  done = 0;
+  for (int unsigned pass = 0; pass < 4; pass++) begin
+    foreach (word_sites[i]) begin
+      copy = $urandom_range(2);
+      flip = 32'h1 << ($urandom % upset_widths[word_sites[i]]);
+      applied = upset_done;
+      word_upset(word_sites[i], copy == 0 ? flip : 32'h0, copy == 1 ? flip : 32'h0,
+                 copy == 2 ? flip : 32'h0);
+      if (upset_done == applied)
+        env.fail($sformatf("upset: upset of %s not applied", upset_paths[word_sites[i]]));
+      done++;
+      env.wait_adc(300 + $urandom_range(200));
+    end
+  end
+
+  words.push_back("u_lms");
+  upset_find(UPSET_TMR, words, sites);
+  $display("upset: %0d estimator registers", sites.size());
+  if (sites.size() == 0) env.fail("upset: no protected register below u_lms");
+  for (int unsigned pass = 0; pass < 2; pass++) begin
+    sites.shuffle();
+    foreach (sites[i]) begin
+      applied = upset_done;
+      upset_inject(sites[i], $urandom_range(2), $urandom);
+      if (upset_done == applied)
+        env.fail($sformatf("upset: upset of %s not applied", upset_paths[sites[i]]));
+      done++;
+      env.wait_adc(3 + $urandom_range(12));
+    end
+  end
+  $display("upset: %0d upsets over %0d offset windows, %0d gear changes", done,
+           env.lms_model.windows[LOOP_OFFSET], env.lms_model.gear_events.size());
+  lms_tb_wait_windows(env, LOOP_OFFSET, 2);
+  lms_tb_check_registers(env, "after the upsets");
+  lms_tb_finish(env);
+endtask
+
 task automatic upset_run_test(string name, elb_env env, output bit known);
   string none[$];
   known = 1'b1;
@@ -532,6 +598,7 @@ task automatic upset_run_test(string name, elb_env env, output bit known);
     "upset_tmr_all": upset_sweep(env, UPSET_TMR, none, 100000);
     "upset_reset_sync": upset_sweep(env, UPSET_RESET_SYNC, none, 100000);
     "upset_sync_copies": upset_sync_copies(env);
+    "upset_loop_words": upset_loop_words(env);
     default: known = 1'b0;
   endcase
 endtask
