@@ -334,10 +334,10 @@ package elb_pkg;
   // Estimator configuration at reset, chosen with the loop model
   localparam logic [31:0] LOOP_ACQ_RESET = 32'h000D_0C0C;
   localparam logic [31:0] LOOP_TRACK_RESET = 32'h0014_1414;
-  localparam logic [31:0] LOCK_CFG_RESET = 32'h1000_0420;
-  localparam logic [31:0] DWELL_CFG_RESET = 32'h0C83_2080;
+  localparam logic [31:0] LOCK_CFG_RESET = 32'h1000_0410;
+  localparam logic [31:0] DWELL_CFG_RESET = 32'h2004_0010;
   localparam logic [31:0] CHANGE_CFG_RESET = 32'h00B0_0400;
-  localparam logic [31:0] CENTRE_CFG_RESET = 32'h0400_0400;
+  localparam logic [31:0] CENTRE_CFG_RESET = 32'h0800_0800;
 
   // RUNAWAY_CFG: consecutive clamped steps that make a runaway
   localparam logic [31:0] RUNAWAY_CFG_RESET = 32'h0000_0008;

@@ -174,14 +174,14 @@
 #define ELB_LOCK_CFG_ALT_MASK       0xFF000000u
 #define ELB_LOCK_CFG_STEPS_MIN      2u
 #define ELB_LOCK_CFG_ALT_MIN        2u
-#define ELB_LOCK_CFG_RESET          0x10000420u
+#define ELB_LOCK_CFG_RESET          0x10000410u
 
 /* DWELL_CFG: dwell D of loop t in steps, gear g held for D << g steps */
 #define ELB_DWELL_SHIFT(t)          (10u * (t))
 #define ELB_DWELL_MASK(t)           (0x3FFu << (10u * (t)))
 #define ELB_DWELL_MIN               1u
 #define ELB_DWELL_MAX               1023u
-#define ELB_DWELL_CFG_RESET         0x0C832080u
+#define ELB_DWELL_CFG_RESET         0x20040010u
 
 /* CHANGE_CFG: change block length C and bound E, 1 <= E < C */
 #define ELB_CHANGE_CFG_LENGTH_SHIFT 0u
@@ -197,7 +197,7 @@
 #define ELB_CENTRE_CFG_GAIN_MASK    0x0000FFFFu
 #define ELB_CENTRE_CFG_SKEW_SHIFT   16u
 #define ELB_CENTRE_CFG_SKEW_MASK    0xFFFF0000u
-#define ELB_CENTRE_CFG_RESET        0x04000400u
+#define ELB_CENTRE_CFG_RESET        0x08000800u
 #define ELB_RUNAWAY_CFG_RESET       0x00000008u
 
 /* Monitor configuration */
