@@ -106,11 +106,20 @@ module elb_lms_step_chk
 
   a_centring_writes_gain_or_skew :
   assert property (@(posedge clk) disable iff (!active)
-      slot_centring && step_store_valid |-> coef_word(
+      slot_centring && step_store_valid && !seq_snap_phase |-> coef_word(
       step_store_index
   ) && word_kind(
       step_store_index
   ) != KIND_OFFSET);
+
+  a_reference_snapshot_word :
+  assert property (@(posedge clk) disable iff (!active)
+      slot_centring && step_store_valid && seq_snap_phase
+      |-> step_store_index == snap_index(
+      COEF_GAIN0
+  ) || step_store_index == snap_index(
+      COEF_SKEW0
+  ));
 
   a_centring_no_runaway_or_drop :
   assert property (@(posedge clk) disable iff (!active)
