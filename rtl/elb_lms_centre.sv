@@ -1,10 +1,12 @@
-// Common centring direction and step of the gain and skew sets, registered with the close
+// Common centring direction and step of the gain and skew sets
 //
-// At a close we sum the deviation of each set from its centre, compare it with the dead band,
-// and take the coarsest exponent in use among the type's decision-driven coefficients as the
-// common step. A set in which any coefficient would end at or beyond a bound after the common
-// step gets no centring in this window. All of it is registered on the close and held for the
-// whole sequence, so every centring slot sees the set as it was before the first slot.
+// At a close we compare the summed deviation of each set with its dead band, note the largest
+// and smallest coefficient of the set, and take the coarsest exponent in use among the type's
+// decision-driven coefficients as the common step. All of it is registered with the close. One
+// edge later we check whether the common step would take the largest or smallest coefficient
+// to a bound and register the direction. The whole chain does not fit one cycle, and the
+// direction is in place long before the first centring slot, which follows at least three
+// decision slots.
 module elb_lms_centre
   import elb_pkg::*;
 #(
@@ -40,21 +42,46 @@ module elb_lms_centre
   typedef value_t [SUBADCS-1:0] set_t;
   typedef value_t [SHIFTS-1:0] bound_table_t;
 
+  // What a close sees of one set
   typedef struct packed {
-    sum_sign_e          gain_dir;
-    sum_sign_e          skew_dir;
-    logic [SHIFT_W-1:0] gain_shift;
-    logic [SHIFT_W-1:0] skew_shift;
-  } centre_t;
+    logic               above;
+    logic               below;
+    value_t             largest;
+    value_t             smallest;
+    logic [SHIFT_W-1:0] shift;
+  } set_view_t;
 
-  localparam centre_t CENTRE_RESET = '{
-      gain_dir: SUM_ZERO,
-      skew_dir: SUM_ZERO,
-      gain_shift: GAIN_SHIFT_RESET,
-      skew_shift: SKEW_SHIFT_RESET
+  typedef struct packed {
+    set_view_t gain;
+    set_view_t skew;
+  } close_view_t;
+
+  localparam set_view_t GAIN_VIEW_RESET = '{
+      above: 1'b0,
+      below: 1'b0,
+      largest: VALUE_W'(GAIN_ONE),
+      smallest: VALUE_W'(GAIN_ONE),
+      shift: GAIN_SHIFT_RESET
   };
 
-  // A bound moved back by every possible step, so the check is one compare per coefficient
+  localparam set_view_t SKEW_VIEW_RESET = '{
+      above: 1'b0,
+      below: 1'b0,
+      largest: '0,
+      smallest: '0,
+      shift: SKEW_SHIFT_RESET
+  };
+
+  localparam close_view_t VIEW_RESET = '{gain: GAIN_VIEW_RESET, skew: SKEW_VIEW_RESET};
+
+  typedef struct packed {
+    sum_sign_e gain;
+    sum_sign_e skew;
+  } centre_dir_t;
+
+  localparam centre_dir_t DIR_RESET = '{gain: SUM_ZERO, skew: SUM_ZERO};
+
+  // A bound moved back by every possible step
   function automatic bound_table_t bound_table(input value_t bound, input logic high);
     bound_table_t table_value;
     for (int unsigned shift = 0; shift < SHIFTS; shift++) begin
@@ -68,85 +95,160 @@ module elb_lms_centre
   localparam bound_table_t SKEW_HIGH_BOUND = bound_table(VALUE_W'(SKEW_MAX), 1'b1);
   localparam bound_table_t SKEW_LOW_BOUND = bound_table(VALUE_W'(SKEW_MIN), 1'b0);
 
+  function automatic value_t larger(input value_t a, input value_t b);
+    return at_least(TREE_COMPARE_W'(a), TREE_COMPARE_W'(b)) ? a : b;
+  endfunction
+
+  function automatic value_t smaller(input value_t a, input value_t b);
+    return at_least(TREE_COMPARE_W'(a), TREE_COMPARE_W'(b)) ? b : a;
+  endfunction
+
   // Coarsest step of three, the smallest exponent
   function automatic logic [SHIFT_W-1:0] coarsest(
       input logic [SUBADCS-1:1][EXPONENT_W-1:0] exponents);
-    logic [EXPONENT_W-1:0] smallest;
-    smallest = exponents[1];
+    logic [EXPONENT_W-1:0] lowest;
+    lowest = exponents[1];
     for (int unsigned sub = 2; sub < SUBADCS; sub++) begin
-      if (exponents[sub] < smallest) smallest = exponents[sub];
+      if (exponents[sub] < lowest) lowest = exponents[sub];
     end
-    return SHIFT_W'(EXPONENT_W'(STEP_UNIT_SHIFT) - smallest);
+    return SHIFT_W'(EXPONENT_W'(STEP_UNIT_SHIFT) - lowest);
   endfunction
 
-  // Direction from the band, withdrawn when a step that way would reach a bound
-  function automatic sum_sign_e set_dir(input set_t values, input value_t centre,
-                                        input logic [CENTRE_BAND_W-1:0] band,
-                                        input value_t high_bound, input value_t low_bound);
-    deviation_t deviation;
-    deviation_t limit;
-    logic       reach_high;
-    logic       reach_low;
-    deviation  = -(deviation_t'(centre) <<< SUB_W);
-    reach_high = 1'b0;
-    reach_low  = 1'b0;
-    for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
-      deviation += deviation_t'(values[sub]);
-      reach_high |= values[sub] >= high_bound;
-      reach_low |= values[sub] <= low_bound;
+  // Sign of x + y modulo 2^DEVIATION_W, with the carry into the top bit from a log-depth
+  // generate and propagate tree
+  localparam int unsigned CARRY_LEVELS = $clog2(DEVIATION_W - 1);
+  localparam int unsigned CARRY_W = 1 << CARRY_LEVELS;
+
+  function automatic logic sum_negative(input deviation_t x, input deviation_t y);
+    logic [CARRY_W-1:0] generate_bits;
+    logic [CARRY_W-1:0] propagate_bits;
+    generate_bits                   = '0;
+    propagate_bits                  = '1;
+    generate_bits[DEVIATION_W-2:0]  = x[DEVIATION_W-2:0] & y[DEVIATION_W-2:0];
+    propagate_bits[DEVIATION_W-2:0] = x[DEVIATION_W-2:0] ^ y[DEVIATION_W-2:0];
+    for (int unsigned level = 0; level < CARRY_LEVELS; level++) begin
+      for (int unsigned pair = 0; pair < (CARRY_W >> (level + 1)); pair++) begin
+        generate_bits[pair] = generate_bits[2*pair+1]
+                           || (propagate_bits[2*pair+1] && generate_bits[2*pair]);
+        propagate_bits[pair] = propagate_bits[2*pair+1] && propagate_bits[2*pair];
+      end
     end
-    limit = deviation_t'(band);
-    if (deviation > limit) return reach_low ? SUM_ZERO : SUM_NEGATIVE;
-    else if (deviation < -limit) return reach_high ? SUM_ZERO : SUM_POSITIVE;
+    return x[DEVIATION_W-1] ^ y[DEVIATION_W-1] ^ generate_bits[0];
+  endfunction
+
+  // One carry-save stage: three terms to a sum and a carry word
+  function automatic deviation_t [1:0] compress(input deviation_t a, input deviation_t b,
+                                                input deviation_t c);
+    deviation_t [1:0] result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // Sign of the sum of the set and one more term, in carry-save form. A chain of ripple adders
+  // in front of the band compare does not fit the cycle.
+  function automatic logic set_sum_negative(input set_t values, input deviation_t extra);
+    deviation_t [1:0] first;
+    deviation_t [1:0] second;
+    deviation_t [1:0] third;
+    first  = compress(deviation_t'(values[0]), deviation_t'(values[1]), deviation_t'(values[2]));
+    second = compress(first[0], first[1], deviation_t'(values[3]));
+    third  = compress(second[0], second[1], extra);
+    return sum_negative(third[0], third[1]);
+  endfunction
+
+  // The deviation lies above the band when sum - 4 centre - band - 1 >= 0, and below minus the
+  // band when sum - 4 centre + band < 0
+  function automatic set_view_t set_view(input set_t values, input value_t centre,
+                                         input logic [CENTRE_BAND_W-1:0] band,
+                                         input logic [SHIFT_W-1:0] shift);
+    set_view_t  view;
+    deviation_t set_centre;
+    set_centre    = deviation_t'(centre) <<< SUB_W;
+    view.above    = !set_sum_negative(values, ~deviation_t'(band) - set_centre);
+    view.below    = set_sum_negative(values, deviation_t'(band) - set_centre);
+    view.largest  = larger(larger(values[0], values[1]), larger(values[2], values[3]));
+    view.smallest = smaller(smaller(values[0], values[1]), smaller(values[2], values[3]));
+    view.shift    = shift;
+    return view;
+  endfunction
+
+  // Above the band steps down and below minus the band steps up, unless the step takes the
+  // smallest or largest coefficient to or beyond its bound
+  function automatic sum_sign_e set_dir(input set_view_t view, input bound_table_t high_bound,
+                                        input bound_table_t low_bound);
+    logic reach_high;
+    logic reach_low;
+    reach_high = at_least(TREE_COMPARE_W'(view.largest), TREE_COMPARE_W'(high_bound[view.shift]));
+    reach_low  = at_least(TREE_COMPARE_W'(low_bound[view.shift]), TREE_COMPARE_W'(view.smallest));
+    if (view.above) return reach_low ? SUM_ZERO : SUM_NEGATIVE;
+    else if (view.below) return reach_high ? SUM_ZERO : SUM_POSITIVE;
     return SUM_ZERO;
   endfunction
 
-  centre_t               centre_d;
-  centre_t               centre_q;
-  set_t                  gain_set;
-  set_t                  skew_set;
-  logic    [SHIFT_W-1:0] gain_shift;
-  logic    [SHIFT_W-1:0] skew_shift;
+  close_view_t view_d;
+  close_view_t view_q;
+  logic        view_fresh_q;
+  centre_dir_t dir_d;
+  centre_dir_t dir_q;
+  set_t        gain_set;
+  set_t        skew_set;
 
   for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_set
     assign gain_set[sub] = VALUE_W'(store_centre_gain[sub]);
     assign skew_set[sub] = VALUE_W'(store_centre_skew[sub]);
   end
 
-  assign gain_shift = coarsest(coef_centre_gain_exponent);
-  assign skew_shift = coarsest(coef_centre_skew_exponent);
-
+  // The sets, the bands and the exponents as they stand at the close
   always_comb begin
-    centre_d = CENTRE_RESET;
-    centre_d.gain_dir = set_dir(
-      gain_set,
-      VALUE_W'(GAIN_ONE),
-      cfg_gain_band,
-      GAIN_HIGH_BOUND[gain_shift],
-      GAIN_LOW_BOUND[gain_shift]
-    );
-    centre_d.gain_shift = gain_shift;
+    view_d = VIEW_RESET;
+    view_d.gain =
+        set_view(gain_set, VALUE_W'(GAIN_ONE), cfg_gain_band, coarsest(coef_centre_gain_exponent));
     if (VARIANT == VARIANT_GOS) begin
-      centre_d.skew_dir = set_dir(skew_set, '0, cfg_skew_band, SKEW_HIGH_BOUND[skew_shift],
-                                  SKEW_LOW_BOUND[skew_shift]);
-      centre_d.skew_shift = skew_shift;
+      view_d.skew = set_view(skew_set, '0, cfg_skew_band, coarsest(coef_centre_skew_exponent));
     end
   end
 
   elb_tmr_reg #(
-      .WIDTH      ($bits(centre_t)),
-      .RESET_VALUE(CENTRE_RESET)
-  ) u_centre_reg (
+      .WIDTH      ($bits(close_view_t)),
+      .RESET_VALUE(VIEW_RESET)
+  ) u_view_reg (
       .clk   (clk),
       .rst_n (rst_n),
       .enable(vote_centre_close),
-      .d     (centre_d),
-      .q     (centre_q)
+      .d     (view_d),
+      .q     (view_q)
   );
 
-  assign centre_step_gain_dir   = centre_q.gain_dir;
-  assign centre_step_skew_dir   = centre_q.skew_dir;
-  assign centre_step_gain_shift = centre_q.gain_shift;
-  assign centre_step_skew_shift = centre_q.skew_shift;
+  elb_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_fresh_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (vote_centre_close),
+      .q     (view_fresh_q)
+  );
+
+  // Directions, one edge after the view
+  assign dir_d.gain = set_dir(view_q.gain, GAIN_HIGH_BOUND, GAIN_LOW_BOUND);
+  assign dir_d.skew = set_dir(view_q.skew, SKEW_HIGH_BOUND, SKEW_LOW_BOUND);
+
+  elb_tmr_reg #(
+      .WIDTH      ($bits(centre_dir_t)),
+      .RESET_VALUE(DIR_RESET)
+  ) u_dir_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(view_fresh_q),
+      .d     (dir_d),
+      .q     (dir_q)
+  );
+
+  assign centre_step_gain_dir   = dir_q.gain;
+  assign centre_step_skew_dir   = dir_q.skew;
+  assign centre_step_gain_shift = view_q.gain.shift;
+  assign centre_step_skew_shift = view_q.skew.shift;
 
 endmodule

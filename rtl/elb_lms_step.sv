@@ -282,31 +282,9 @@ module elb_lms_step
     else return value;
   endfunction
 
-  // The slot's compares and single-bit steps are written as log-depth trees, because synthesis
-  // builds them as ripple chains otherwise and the slot would not fit the cycle.
+  // The slot's single-bit steps are written as log-depth trees, like the compares in elb_pkg,
+  // because synthesis builds them as ripple chains otherwise and the slot would not fit the cycle.
   localparam int unsigned TREE_LEVELS = $clog2(VALUE_W);
-  localparam int unsigned TREE_W = 1 << TREE_LEVELS;
-
-  // a >= b, signed
-  function automatic logic at_least(input value_t a, input value_t b);
-    logic [ TREE_W-1:0] greater;
-    logic [ TREE_W-1:0] equal;
-    logic [VALUE_W-1:0] a_offset;
-    logic [VALUE_W-1:0] b_offset;
-    a_offset = {~a[VALUE_W-1], a[VALUE_W-2:0]};
-    b_offset = {~b[VALUE_W-1], b[VALUE_W-2:0]};
-    greater = '0;
-    equal = '1;
-    greater[TREE_W-1-:VALUE_W] = a_offset & ~b_offset;
-    equal[TREE_W-1-:VALUE_W] = ~(a_offset ^ b_offset);
-    for (int unsigned level = 0; level < TREE_LEVELS; level++) begin
-      for (int unsigned pair = 0; pair < (TREE_W >> (level + 1)); pair++) begin
-        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
-        equal[pair]   = equal[2*pair+1] && equal[2*pair];
-      end
-    end
-    return greater[0] || equal[0];
-  endfunction
 
   // Bit i of the result is the AND of bits 0 to i
   function automatic logic [VALUE_W-2:0] prefix_and(input logic [VALUE_W-2:0] bits);
@@ -517,8 +495,8 @@ module elb_lms_step
       assign up_wrap = !value[VALUE_W-1] && (&(value[VALUE_W-2:0] | ~step_mask));
       assign down_wrap = value[VALUE_W-1] && !(|(value[VALUE_W-2:0] & step_mask));
 
-      assign reach_high = at_least(value, high_bound);
-      assign reach_low = at_least(low_bound, value);
+      assign reach_high = at_least(TREE_COMPARE_W'(value), TREE_COMPARE_W'(high_bound));
+      assign reach_low = at_least(TREE_COMPARE_W'(low_bound), TREE_COMPARE_W'(value));
 
       assign coef_high[coef] = up ? reach_high && !up_wrap : reach_high || down_wrap;
       assign coef_low[coef] = up ? reach_low || up_wrap : reach_low && !down_wrap;

@@ -1,6 +1,30 @@
 // Shared widths, formats, register map and types of the calibration engine
 package elb_pkg;
 
+  // a >= b for signed words, as a log-depth tree. Synthesis builds a plain compare as a ripple
+  // chain, which is too slow in front of the estimator's clamp and centring registers.
+  localparam int unsigned TREE_COMPARE_W = 32;
+  localparam int unsigned TREE_COMPARE_LEVELS = $clog2(TREE_COMPARE_W);
+
+  function automatic logic at_least(input logic signed [TREE_COMPARE_W-1:0] a,
+                                    input logic signed [TREE_COMPARE_W-1:0] b);
+    logic [TREE_COMPARE_W-1:0] greater;
+    logic [TREE_COMPARE_W-1:0] equal;
+    logic [TREE_COMPARE_W-1:0] a_offset;
+    logic [TREE_COMPARE_W-1:0] b_offset;
+    a_offset = {~a[TREE_COMPARE_W-1], a[TREE_COMPARE_W-2:0]};
+    b_offset = {~b[TREE_COMPARE_W-1], b[TREE_COMPARE_W-2:0]};
+    greater  = a_offset & ~b_offset;
+    equal    = ~(a_offset ^ b_offset);
+    for (int unsigned level = 0; level < TREE_COMPARE_LEVELS; level++) begin
+      for (int unsigned pair = 0; pair < (TREE_COMPARE_W >> (level + 1)); pair++) begin
+        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] && equal[2*pair];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
   // Majority of the three reset copies of a domain
   function automatic logic reset_vote(input logic [2:0] rst_n);
     return (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
