@@ -4,10 +4,11 @@
 // 0..3, gains 1..3 and skews 1..3, each gain and skew group followed by four centring slots
 // that move the whole set by one common step. A slot reads the voted coefficient, adds or
 // subtracts its step, clamps and asks for the store port in the same cycle, so no other write
-// can land between the read and the write. A granted decision step that makes a snapshot due
-// takes a second cycle to copy the voted coefficient into its snapshot word. A slot that loses
-// the port to a write of another word tries again on the next cycle, and one that loses it to
-// a write of its own word ends.
+// can land between the read and the write. A granted decision step that makes a snapshot due,
+// and the centring slot of g_0 or s_0 once its whole type is LOCKED, take a second cycle to
+// copy the voted coefficient into its snapshot word. A slot that loses the port to a write of
+// another word tries again on the next cycle, and one that loses it to a write of its own word
+// ends.
 //
 // The slot is a registered one-hot select. Every voted coefficient is compared with its range
 // moved by its own step ahead of the slot mux, which then only picks the outcome.
