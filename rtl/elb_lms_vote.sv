@@ -24,7 +24,7 @@ module elb_lms_vote
     output logic        [LOOP_TYPES-1:0] vote_step_clear
 );
 
-  // Built loop types and decisions, skew last
+  // Built loop types, skew last
   localparam bit HAS_SKEW = VARIANT == VARIANT_GOS;
   localparam int unsigned BUILT_TYPES = HAS_SKEW ? LOOP_TYPES : LOOP_SKEW;
   localparam int unsigned OFFSET_GAIN_DECISIONS = DECISION_SKEW1;

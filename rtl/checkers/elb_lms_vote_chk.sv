@@ -44,7 +44,9 @@ module elb_lms_vote_chk
 
   localparam longint GAP_MAX = 65535;
   localparam longint SKEW_DECISION_MAX = GROUPS * GAP_MAX;
-  localparam longint SKEW_SUM_MAX = 2 ** (SKEW_SUM_W - 1) - 1;
+  // The skew window sum is a signed 28-bit number, whatever width the unit was built with
+  localparam int unsigned WINDOW_SUM_W = 28;
+  localparam longint SKEW_SUM_MAX = 2 ** (WINDOW_SUM_W - 1) - 1;
   localparam int unsigned FILL_W = $clog2(HISTORY + 1);
 
   function automatic int loop_of(input int unsigned decision);
