@@ -242,12 +242,14 @@ task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0);
   // tones below fs/5
   if (t == LOOP_SKEW) begin
     env.conv.set_multitone(7, -6.0);
+    // The full band gets one tone in each seventh of 0.05 to 0.45 fs. A tone on a simple
+    // fraction of fs (0.05 or 0.45 exactly) repeats its phases across the four sub-converters
+    // every few beats, which biases the gap magnitudes more than a 1% skew does, so the edges
+    // are avoided.
     foreach (env.conv.tone_freq[i])
-      env.conv.tone_freq[i] = elb_conv_model::uniform(0.05, full_band ? 0.45 : 0.2);
-    if (full_band) begin
-      env.conv.tone_freq[0] = 0.05;
-      env.conv.tone_freq[1] = 0.45;
-    end
+      env.conv.tone_freq[i] = full_band ?
+          elb_conv_model::uniform(0.051 + 0.398 * i / 7.0, 0.051 + 0.398 * (i + 1) / 7.0) :
+          elb_conv_model::uniform(0.05, 0.2);
     lms_tb_setup(env, 0);
   end else begin
     lms_tb_setup(env);
@@ -264,6 +266,10 @@ task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0);
   moved = moved * sign;
   $display("lms: %s moved %0d steps the right way in %0d windows (%0d to %0d)", what, moved,
            window_count, start_value, end_value);
+  $display("lms: %s coefficients at the end: %0d %0d %0d %0d", lms_tb_type_name(t),
+           env.lms_model.coef_value(t * SUBADCS), env.lms_model.coef_value(t * SUBADCS + 1),
+           env.lms_model.coef_value(t * SUBADCS + 2), env.lms_model.coef_value(t * SUBADCS + 3));
+  foreach (env.conv.tone_freq[i]) $display("lms: tone %0d at %0.4f fs", i, env.conv.tone_freq[i]);
   if (moved < longint'(threshold))
     env.fail($sformatf("lms: %s moved %0d steps the right way in %0d windows", what, moved,
                        window_count));
