@@ -696,6 +696,11 @@ endfunction
 // dwell at zero and LOOP_STATE the exponent a + gear, and at the top gear the dwell stays at zero
 task automatic lms_gear_ladder(elb_env env, int t);
   int unsigned gears;
+  int unsigned dwell;
+  int unsigned count;
+  longint unsigned lock_edge;
+  longint unsigned step_edges[int][$];
+  bit watching;
   int unsigned seen;
   int unsigned checked;
   int unsigned acquisition;
@@ -706,17 +711,31 @@ task automatic lms_gear_ladder(elb_env env, int t);
   bit all_top;
 
   gears = 3;
+  dwell = (t == LOOP_OFFSET) ? 2 : 1;
   lms_tb_small_mismatch(env);
   lms_tb_setup(env);
-  lms_tb_short_ladder(env, 1, gears);
+  lms_tb_short_ladder(env, dwell, gears);
   acquisition = env.lms_model.acq_exponent(t);
+
+  // Estimator writes of every word as the store probe shows them, to count the offset steps
+  // between lock and each gear change without the model
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(env.probe_vif.mon_cb);
+      if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          env.probe_vif.mon_cb.store_write_source == REQ_LMS)
+        step_edges[int'(env.probe_vif.mon_cb.store_write_index)].push_back(
+            env.probe_vif.mon_cb.edge_count);
+    end
+  join_none
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001 << t));
 
   seen = env.lms_model.gear_events.size();
   checked = 0;
   limit = env.conv.next_beat() + 90 * VOTE_WINDOW;
   all_top = 1'b0;
-  while (!all_top && env.conv.next_beat() < limit) begin
+  while ((!all_top || env.lms_model.gear_events.size() > seen) && env.conv.next_beat() < limit) begin
     if (env.lms_model.gear_events.size() > seen) begin
       change = env.lms_model.gear_events[seen];
       seen++;
@@ -731,6 +750,25 @@ task automatic lms_gear_ladder(elb_env env, int t);
       if (change.gear_after != change.gear_before + 1)
         env.fail($sformatf("lms: coefficient %0d changed from gear %0d to %0d with no drop",
                            change.c, change.gear_before, change.gear_after));
+
+      // Offsets have no centring, so every write of the word after the lock is a step, and gear
+      // g is reached on step D * (2^g - 1) after the lock
+      if (t == LOOP_OFFSET) begin
+        lock_edge = 0;
+        foreach (env.lms_model.lock_events[i])
+          if (env.lms_model.lock_events[i].c == change.c &&
+              env.lms_model.lock_events[i].edge_number <= change.edge_number)
+            lock_edge = env.lms_model.lock_events[i].edge_number;
+        count = 0;
+        foreach (step_edges[tb_coef_word(change.c)][i])
+          if (step_edges[tb_coef_word(change.c)][i] > lock_edge &&
+              step_edges[tb_coef_word(change.c)][i] <= change.edge_number)
+            count++;
+        if (count != dwell * ((1 << change.gear_after) - 1))
+          env.fail($sformatf("lms: offset %0d reached gear %0d on step %0d after its lock, expected %0d",
+                             change.c, change.gear_after, count,
+                             dwell * ((1 << change.gear_after) - 1)));
+      end
       checked++;
     end else begin
       @(posedge env.adc_vif.clk);
@@ -741,6 +779,7 @@ task automatic lms_gear_ladder(elb_env env, int t);
       if (env.lms_model.state[t*SUBADCS+k].gear < gears) all_top = 1'b0;
     end
   end
+  watching = 1'b0;
   $display("lms: %0d gear changes read back, %0d gear events in the model", checked, seen);
   if (!all_top) env.fail($sformatf("lms: the %s loop did not reach gear %0d; stimulus error",
                                    lms_tb_type_name(t), gears));
@@ -1078,8 +1117,9 @@ task automatic lms_dwell_events(elb_env env);
   lms_tb_finish(env, 1'b0);
 endtask
 
-// A locked coefficient on a high gear driven into its clamp runs away: the snapshot is restored,
-// the runaway alarm rises and the state returns to reset
+// A locked coefficient in the middle of a dwell driven into its clamp runs away: the snapshot is
+// restored, the runaway alarm rises and the state returns to reset. The mismatch sits half an
+// LSB under the clamp, so the loop locks next to it, and then moves past it.
 task automatic lms_runaway_locked(elb_env env);
   int k;
   int c;
@@ -1093,27 +1133,36 @@ task automatic lms_runaway_locked(elb_env env);
   sign = $urandom_range(1) ? 1 : -1;
   env.conv.clear_mismatch();
   env.conv.noise_rms = 0.5;
-  env.conv.offset_error[k] = sign * 56.0;
+  env.conv.offset_error[k] = sign * 63.5;
   lms_tb_setup(env);
-  lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * 28000));
-  lms_tb_short_ladder(env, 1, 2);
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * 32000));
+  lms_tb_short_ladder(env, 8, 3);
   lms_tb_write(env, REG_RUNAWAY_CFG, 32'd4);
   lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
-  lms_tb_wait_gear(env, c, 2, 100 * VOTE_WINDOW, "ladder");
+  lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, "ladder");
+  limit = env.conv.next_beat() + 20 * VOTE_WINDOW;
+  while (env.lms_model.state[c].dwell == 0 && env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  $display("lms: offset %0d locked at gear %0d, dwell %0d, runaways so far %0d", k,
+           env.lms_model.state[c].gear, env.lms_model.state[c].dwell,
+           env.lms_model.runaway_events.size());
 
   // The mismatch moves past the clamp
-  env.conv.offset_error[k] = sign * 90.0;
-  limit = env.conv.next_beat() + 120 * VOTE_WINDOW;
-  while (env.lms_model.runaway_events.size() == 0 && env.conv.next_beat() < limit)
+  env.conv.offset_error[k] = sign * 72.0;
+  limit = env.conv.next_beat() + 60 * VOTE_WINDOW;
+  while (!(env.lms_model.runaway_events.size() != 0 &&
+           env.lms_model.runaway_events[$].gear_before >= 1) && env.conv.next_beat() < limit)
     @(posedge env.adc_vif.clk);
-  if (env.lms_model.runaway_events.size() == 0) begin
-    env.fail("lms: no runaway in the model; stimulus error");
+  if (env.lms_model.runaway_events.size() == 0 || env.lms_model.runaway_events[$].gear_before == 0) begin
+    env.fail("lms: no runaway of a locked coefficient in the model; stimulus error");
   end else begin
     $display("lms: runaway of coefficient %0d at gear %0d on edge %0d",
-             env.lms_model.runaway_events[0].c, env.lms_model.runaway_events[0].gear_before,
-             env.lms_model.runaway_events[0].edge_number);
+             env.lms_model.runaway_events[$].c, env.lms_model.runaway_events[$].gear_before,
+             env.lms_model.runaway_events[$].edge_number);
     lms_tb_read_loop(env, c, state_value, gear_value, "after the runaway");
+    if (gear_value[3:0] != 0 || gear_value[29:12] != 0)
+      env.fail($sformatf("lms: LOOP_GEAR[%0d] 0x%08h after the runaway", c, gear_value));
     env.wait_adc(100);
     lms_tb_read(env, REG_ALARM, alarm);
     if (!alarm[ALARM_RUNAWAY]) env.fail($sformatf("lms: ALARM 0x%08h after a runaway", alarm));
