@@ -966,6 +966,7 @@ endtask
 // coefficient's centring slot wins while the other three move
 task automatic lms_centring(elb_env env);
   bit [31:0] value;
+  int unsigned blocks_before;
   longint g0;
   longint s0;
   int unsigned gain_windows;
@@ -1040,6 +1041,29 @@ task automatic lms_centring(elb_env env);
     env.wait_adc(20);
   end
   if (hits == 0) env.fail("lms: no bridge write landed on a centring slot");
+
+  // A set that would step past a bound is not centred: g_3 just under the upper clamp and a
+  // summed deviation under minus the dead band, so the common step would take g_3 up to the
+  // bound. g_0 stays where it is in that window.
+  lms_tb_write(env, REG_LOOP_CTRL, 32'd0);
+  lms_tb_write(env, TB_REG_CENTRE_CFG, TB_RESET_CENTRE_CFG);
+  lms_tb_write(env, REG_GAIN0, 32'(TB_LMS_GAIN_ONE));
+  lms_tb_write(env, REG_GAIN0 + 12, 32'(GAIN_MAX - 100));
+  lms_tb_write(env, REG_GAIN0 + 4, 32'(longint'(TB_LMS_GAIN_ONE) - (longint'(GAIN_MAX) - TB_LMS_GAIN_ONE) / 2 - 2000));
+  lms_tb_write(env, REG_GAIN0 + 8, 32'(longint'(TB_LMS_GAIN_ONE) - (longint'(GAIN_MAX) - TB_LMS_GAIN_ONE) / 2 - 2000));
+  blocks_before = env.lms_model.centre_blocks;
+  g0 = env.lms_model.coef_value(COEF_GAIN0);
+  $display("lms: deviation of the gain set %0d before the bound window",
+           env.lms_model.set_deviation(LOOP_GAIN));
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b010));
+  lms_tb_wait_windows(env, LOOP_GAIN, 1);
+  env.wait_adc(40);
+  lms_tb_read(env, REG_GAIN0, value);
+  if (env.lms_model.centre_blocks == blocks_before)
+    env.fail("lms: the model saw no centring window stopped at a bound; stimulus error");
+  else if (longint'(value) != g0)
+    env.fail($sformatf("lms: g_0 moved from %0d to %0d in a window stopped at a bound", g0, value));
+  lms_tb_wait_windows(env, LOOP_GAIN, 3);
   lms_tb_check_registers(env, "after the centring");
   lms_tb_finish(env);
 endtask
@@ -1225,6 +1249,34 @@ task automatic lms_clip_lane0(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// Over-range bursts raise the monitor gate while the skew loop runs. The beat before each rise
+// counts, but its boundary term reads a gated beat and is dropped.
+task automatic lms_skew_gate_edge(elb_env env);
+  longint unsigned first;
+  longint unsigned drops_before;
+  if (!env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  env.conv.randomize_mismatch(0.01, 16.0, 0.005, 0.5);
+  lms_tb_setup(env);
+  drops_before = env.lms_model.boundary_drops;
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b111));
+  for (int burst = 0; burst < 8; burst++) begin
+    lms_tb_wait_windows(env, LOOP_SKEW, 1, 6000);
+    first = env.conv.next_beat() + 40 + $urandom_range(200);
+    for (longint unsigned beat = first; beat < first + 4; beat++)
+      env.conv.force_over_range[beat] = 16'(1) << $urandom_range(LANES - 1);
+  end
+  lms_tb_wait_windows(env, LOOP_SKEW, 2, 6000);
+  $display("lms: %0d boundary terms dropped, %0d beats gated",
+           env.lms_model.boundary_drops - drops_before, env.lms_model.beats_gated);
+  if (env.lms_model.boundary_drops == drops_before)
+    env.fail("lms: no boundary term was dropped at a gate edge; stimulus error");
+  lms_tb_check_registers(env, "after the gate edges");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1246,6 +1298,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_dwell_events": lms_dwell_events(env);
     "lms_runaway_locked": lms_runaway_locked(env);
     "lms_clip_lane0": lms_clip_lane0(env);
+    "lms_skew_gate_edge": lms_skew_gate_edge(env);
     "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);
     default: known = 1'b0;
   endcase
