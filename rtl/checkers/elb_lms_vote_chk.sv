@@ -49,6 +49,9 @@ module elb_lms_vote_chk
   localparam longint SKEW_SUM_MAX = 2 ** (WINDOW_SUM_W - 1) - 1;
   localparam int unsigned FILL_W = $clog2(HISTORY + 1);
 
+  // Packed, so that the simulators' $past takes it
+  typedef logic signed [63:0] long_sum_t;
+
   function automatic int loop_of(input int unsigned decision);
     return (decision < DECISION_GAIN1) ? LOOP_OFFSET : LOOP_GAIN;
   endfunction
@@ -149,7 +152,7 @@ module elb_lms_vote_chk
   logic      [LOOP_TYPES-1:0]                     close_now;
   logic      [LOOP_TYPES-1:0]                     expect_close_q;
   sum_sign_e [ DECISIONS-1:0]                     expect_sign_q;
-  longint                                         sum_next       [DECISIONS];
+  long_sum_t [ DECISIONS-1:0]                     sum_next;
 
   assign reset_n = reset_vote(rst_n);
 
