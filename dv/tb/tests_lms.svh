@@ -242,12 +242,14 @@ task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0);
   // tones below fs/5
   if (t == LOOP_SKEW) begin
     env.conv.set_multitone(7, -6.0);
+    // The full band gets one tone in each seventh of 0.05 to 0.45 fs. A tone on a simple
+    // fraction of fs (0.05 or 0.45 exactly) repeats its phases across the four sub-converters
+    // every few beats, which biases the gap magnitudes more than a 1% skew does, so the edges
+    // are avoided.
     foreach (env.conv.tone_freq[i])
-      env.conv.tone_freq[i] = elb_conv_model::uniform(0.05, full_band ? 0.45 : 0.2);
-    if (full_band) begin
-      env.conv.tone_freq[0] = 0.05;
-      env.conv.tone_freq[1] = 0.45;
-    end
+      env.conv.tone_freq[i] = full_band ?
+          elb_conv_model::uniform(0.051 + 0.398 * i / 7.0, 0.051 + 0.398 * (i + 1) / 7.0) :
+          elb_conv_model::uniform(0.05, 0.2);
     lms_tb_setup(env, 0);
   end else begin
     lms_tb_setup(env);
@@ -264,6 +266,10 @@ task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0);
   moved = moved * sign;
   $display("lms: %s moved %0d steps the right way in %0d windows (%0d to %0d)", what, moved,
            window_count, start_value, end_value);
+  $display("lms: %s coefficients at the end: %0d %0d %0d %0d", lms_tb_type_name(t),
+           env.lms_model.coef_value(t * SUBADCS), env.lms_model.coef_value(t * SUBADCS + 1),
+           env.lms_model.coef_value(t * SUBADCS + 2), env.lms_model.coef_value(t * SUBADCS + 3));
+  foreach (env.conv.tone_freq[i]) $display("lms: tone %0d at %0.4f fs", i, env.conv.tone_freq[i]);
   if (moved < longint'(threshold))
     env.fail($sformatf("lms: %s moved %0d steps the right way in %0d windows", what, moved,
                        window_count));
@@ -690,6 +696,11 @@ endfunction
 // dwell at zero and LOOP_STATE the exponent a + gear, and at the top gear the dwell stays at zero
 task automatic lms_gear_ladder(elb_env env, int t);
   int unsigned gears;
+  int unsigned dwell;
+  int unsigned count;
+  longint unsigned lock_edge;
+  longint unsigned step_edges[int][$];
+  bit watching;
   int unsigned seen;
   int unsigned checked;
   int unsigned acquisition;
@@ -700,17 +711,31 @@ task automatic lms_gear_ladder(elb_env env, int t);
   bit all_top;
 
   gears = 3;
+  dwell = (t == LOOP_OFFSET) ? 2 : 1;
   lms_tb_small_mismatch(env);
   lms_tb_setup(env);
-  lms_tb_short_ladder(env, 1, gears);
+  lms_tb_short_ladder(env, dwell, gears);
   acquisition = env.lms_model.acq_exponent(t);
+
+  // Estimator writes of every word as the store probe shows them, to count the offset steps
+  // between lock and each gear change without the model
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(env.probe_vif.mon_cb);
+      if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          env.probe_vif.mon_cb.store_write_source == REQ_LMS)
+        step_edges[int'(env.probe_vif.mon_cb.store_write_index)].push_back(
+            env.probe_vif.mon_cb.edge_count);
+    end
+  join_none
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001 << t));
 
   seen = env.lms_model.gear_events.size();
   checked = 0;
   limit = env.conv.next_beat() + 90 * VOTE_WINDOW;
   all_top = 1'b0;
-  while (!all_top && env.conv.next_beat() < limit) begin
+  while ((!all_top || env.lms_model.gear_events.size() > seen) && env.conv.next_beat() < limit) begin
     if (env.lms_model.gear_events.size() > seen) begin
       change = env.lms_model.gear_events[seen];
       seen++;
@@ -725,6 +750,25 @@ task automatic lms_gear_ladder(elb_env env, int t);
       if (change.gear_after != change.gear_before + 1)
         env.fail($sformatf("lms: coefficient %0d changed from gear %0d to %0d with no drop",
                            change.c, change.gear_before, change.gear_after));
+
+      // Offsets have no centring, so every write of the word after the lock is a step, and gear
+      // g is reached on step D * (2^g - 1) after the lock
+      if (t == LOOP_OFFSET) begin
+        lock_edge = 0;
+        foreach (env.lms_model.lock_events[i])
+          if (env.lms_model.lock_events[i].c == change.c &&
+              env.lms_model.lock_events[i].edge_number <= change.edge_number)
+            lock_edge = env.lms_model.lock_events[i].edge_number;
+        count = 0;
+        foreach (step_edges[tb_coef_word(change.c)][i])
+          if (step_edges[tb_coef_word(change.c)][i] > lock_edge &&
+              step_edges[tb_coef_word(change.c)][i] <= change.edge_number)
+            count++;
+        if (count != dwell * ((1 << change.gear_after) - 1))
+          env.fail($sformatf("lms: offset %0d reached gear %0d on step %0d after its lock, expected %0d",
+                             change.c, change.gear_after, count,
+                             dwell * ((1 << change.gear_after) - 1)));
+      end
       checked++;
     end else begin
       @(posedge env.adc_vif.clk);
@@ -735,6 +779,7 @@ task automatic lms_gear_ladder(elb_env env, int t);
       if (env.lms_model.state[t*SUBADCS+k].gear < gears) all_top = 1'b0;
     end
   end
+  watching = 1'b0;
   $display("lms: %0d gear changes read back, %0d gear events in the model", checked, seen);
   if (!all_top) env.fail($sformatf("lms: the %s loop did not reach gear %0d; stimulus error",
                                    lms_tb_type_name(t), gears));
@@ -921,6 +966,7 @@ endtask
 // coefficient's centring slot wins while the other three move
 task automatic lms_centring(elb_env env);
   bit [31:0] value;
+  int unsigned blocks_before;
   longint g0;
   longint s0;
   int unsigned gain_windows;
@@ -995,6 +1041,29 @@ task automatic lms_centring(elb_env env);
     env.wait_adc(20);
   end
   if (hits == 0) env.fail("lms: no bridge write landed on a centring slot");
+
+  // A set that would step past a bound is not centred: g_3 just under the upper clamp and a
+  // summed deviation under minus the dead band, so the common step would take g_3 up to the
+  // bound. g_0 stays where it is in that window.
+  lms_tb_write(env, REG_LOOP_CTRL, 32'd0);
+  lms_tb_write(env, TB_REG_CENTRE_CFG, TB_RESET_CENTRE_CFG);
+  lms_tb_write(env, REG_GAIN0, 32'(TB_LMS_GAIN_ONE));
+  lms_tb_write(env, REG_GAIN0 + 12, 32'(GAIN_MAX - 100));
+  lms_tb_write(env, REG_GAIN0 + 4, 32'(longint'(TB_LMS_GAIN_ONE) - (longint'(GAIN_MAX) - TB_LMS_GAIN_ONE) / 2 - 2000));
+  lms_tb_write(env, REG_GAIN0 + 8, 32'(longint'(TB_LMS_GAIN_ONE) - (longint'(GAIN_MAX) - TB_LMS_GAIN_ONE) / 2 - 2000));
+  blocks_before = env.lms_model.centre_blocks;
+  g0 = env.lms_model.coef_value(COEF_GAIN0);
+  $display("lms: deviation of the gain set %0d before the bound window",
+           env.lms_model.set_deviation(LOOP_GAIN));
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b010));
+  lms_tb_wait_windows(env, LOOP_GAIN, 1);
+  env.wait_adc(40);
+  lms_tb_read(env, REG_GAIN0, value);
+  if (env.lms_model.centre_blocks == blocks_before)
+    env.fail("lms: the model saw no centring window stopped at a bound; stimulus error");
+  else if (longint'(value) != g0)
+    env.fail($sformatf("lms: g_0 moved from %0d to %0d in a window stopped at a bound", g0, value));
+  lms_tb_wait_windows(env, LOOP_GAIN, 3);
   lms_tb_check_registers(env, "after the centring");
   lms_tb_finish(env);
 endtask
@@ -1072,8 +1141,9 @@ task automatic lms_dwell_events(elb_env env);
   lms_tb_finish(env, 1'b0);
 endtask
 
-// A locked coefficient on a high gear driven into its clamp runs away: the snapshot is restored,
-// the runaway alarm rises and the state returns to reset
+// A locked coefficient in the middle of a dwell driven into its clamp runs away: the snapshot is
+// restored, the runaway alarm rises and the state returns to reset. The mismatch sits half an
+// LSB under the clamp, so the loop locks next to it, and then moves past it.
 task automatic lms_runaway_locked(elb_env env);
   int k;
   int c;
@@ -1087,27 +1157,36 @@ task automatic lms_runaway_locked(elb_env env);
   sign = $urandom_range(1) ? 1 : -1;
   env.conv.clear_mismatch();
   env.conv.noise_rms = 0.5;
-  env.conv.offset_error[k] = sign * 56.0;
+  env.conv.offset_error[k] = sign * 63.5;
   lms_tb_setup(env);
-  lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * 28000));
-  lms_tb_short_ladder(env, 1, 2);
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * 32000));
+  lms_tb_short_ladder(env, 8, 3);
   lms_tb_write(env, REG_RUNAWAY_CFG, 32'd4);
   lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
-  lms_tb_wait_gear(env, c, 2, 100 * VOTE_WINDOW, "ladder");
+  lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, "ladder");
+  limit = env.conv.next_beat() + 20 * VOTE_WINDOW;
+  while (env.lms_model.state[c].dwell == 0 && env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  $display("lms: offset %0d locked at gear %0d, dwell %0d, runaways so far %0d", k,
+           env.lms_model.state[c].gear, env.lms_model.state[c].dwell,
+           env.lms_model.runaway_events.size());
 
   // The mismatch moves past the clamp
-  env.conv.offset_error[k] = sign * 90.0;
-  limit = env.conv.next_beat() + 120 * VOTE_WINDOW;
-  while (env.lms_model.runaway_events.size() == 0 && env.conv.next_beat() < limit)
+  env.conv.offset_error[k] = sign * 72.0;
+  limit = env.conv.next_beat() + 60 * VOTE_WINDOW;
+  while (!(env.lms_model.runaway_events.size() != 0 &&
+           env.lms_model.runaway_events[$].gear_before >= 1) && env.conv.next_beat() < limit)
     @(posedge env.adc_vif.clk);
-  if (env.lms_model.runaway_events.size() == 0) begin
-    env.fail("lms: no runaway in the model; stimulus error");
+  if (env.lms_model.runaway_events.size() == 0 || env.lms_model.runaway_events[$].gear_before == 0) begin
+    env.fail("lms: no runaway of a locked coefficient in the model; stimulus error");
   end else begin
     $display("lms: runaway of coefficient %0d at gear %0d on edge %0d",
-             env.lms_model.runaway_events[0].c, env.lms_model.runaway_events[0].gear_before,
-             env.lms_model.runaway_events[0].edge_number);
+             env.lms_model.runaway_events[$].c, env.lms_model.runaway_events[$].gear_before,
+             env.lms_model.runaway_events[$].edge_number);
     lms_tb_read_loop(env, c, state_value, gear_value, "after the runaway");
+    if (gear_value[3:0] != 0 || gear_value[29:12] != 0)
+      env.fail($sformatf("lms: LOOP_GEAR[%0d] 0x%08h after the runaway", c, gear_value));
     env.wait_adc(100);
     lms_tb_read(env, REG_ALARM, alarm);
     if (!alarm[ALARM_RUNAWAY]) env.fail($sformatf("lms: ALARM 0x%08h after a runaway", alarm));
@@ -1170,6 +1249,34 @@ task automatic lms_clip_lane0(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// Over-range bursts raise the monitor gate while the skew loop runs. The beat before each rise
+// counts, but its boundary term reads a gated beat and is dropped.
+task automatic lms_skew_gate_edge(elb_env env);
+  longint unsigned first;
+  longint unsigned drops_before;
+  if (!env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  env.conv.randomize_mismatch(0.01, 16.0, 0.005, 0.5);
+  lms_tb_setup(env);
+  drops_before = env.lms_model.boundary_drops;
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b111));
+  for (int burst = 0; burst < 8; burst++) begin
+    lms_tb_wait_windows(env, LOOP_SKEW, 1, 6000);
+    first = env.conv.next_beat() + 40 + $urandom_range(200);
+    for (longint unsigned beat = first; beat < first + 4; beat++)
+      env.conv.force_over_range[beat] = 16'(1) << $urandom_range(LANES - 1);
+  end
+  lms_tb_wait_windows(env, LOOP_SKEW, 2, 6000);
+  $display("lms: %0d boundary terms dropped, %0d beats gated",
+           env.lms_model.boundary_drops - drops_before, env.lms_model.beats_gated);
+  if (env.lms_model.boundary_drops == drops_before)
+    env.fail("lms: no boundary term was dropped at a gate edge; stimulus error");
+  lms_tb_check_registers(env, "after the gate edges");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1191,6 +1298,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_dwell_events": lms_dwell_events(env);
     "lms_runaway_locked": lms_runaway_locked(env);
     "lms_clip_lane0": lms_clip_lane0(env);
+    "lms_skew_gate_edge": lms_skew_gate_edge(env);
     "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);
     default: known = 1'b0;
   endcase
