@@ -699,7 +699,7 @@ task automatic lms_gear_ladder(elb_env env, int t);
   int unsigned dwell;
   int unsigned count;
   longint unsigned lock_edge;
-  longint unsigned step_edges[int][$];
+  elb_lms_write_t step_writes[$];
   bit watching;
   int unsigned seen;
   int unsigned checked;
@@ -725,8 +725,9 @@ task automatic lms_gear_ladder(elb_env env, int t);
       @(env.probe_vif.mon_cb);
       if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
           env.probe_vif.mon_cb.store_write_source == REQ_LMS)
-        step_edges[int'(env.probe_vif.mon_cb.store_write_index)].push_back(
-            env.probe_vif.mon_cb.edge_count);
+        step_writes.push_back(elb_lms_write_t'{env.probe_vif.mon_cb.edge_count,
+                                               int'(env.probe_vif.mon_cb.store_write_index),
+                                               env.probe_vif.mon_cb.store_write_data});
     end
   join_none
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001 << t));
@@ -760,9 +761,10 @@ task automatic lms_gear_ladder(elb_env env, int t);
               env.lms_model.lock_events[i].edge_number <= change.edge_number)
             lock_edge = env.lms_model.lock_events[i].edge_number;
         count = 0;
-        foreach (step_edges[tb_coef_word(change.c)][i])
-          if (step_edges[tb_coef_word(change.c)][i] > lock_edge &&
-              step_edges[tb_coef_word(change.c)][i] <= change.edge_number)
+        foreach (step_writes[i])
+          if (step_writes[i].index == tb_coef_word(change.c) &&
+              step_writes[i].edge_number > lock_edge &&
+              step_writes[i].edge_number <= change.edge_number)
             count++;
         if (count != dwell * ((1 << change.gear_after) - 1))
           env.fail($sformatf("lms: offset %0d reached gear %0d on step %0d after its lock, expected %0d",
