@@ -829,13 +829,15 @@ task automatic lms_drop(elb_env env);
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
   lms_tb_wait_gear(env, c, 1, 90 * VOTE_WINDOW, "ladder before the step");
 
-  // The mismatch steps by 24 LSB, about 100 steps at gear 1
+  // The mismatch jumps across zero to 60 LSB on the other side. The offset vote leans only
+  // weakly on an error of a few LSB, so a smaller step does not make the steps go one way.
   lms_tb_wait_quiet(env);
   lms_tb_write(env, REG_ALARM, 32'h1 << TB_ALARM_DROP);
-  $display("lms: offset %0d at gear %0d, mismatch steps by %0d LSB", k,
-           env.lms_model.state[c].gear, sign * 24);
+  sign = env.conv.offset_error[k] > 0.0 ? -1 : 1;
+  $display("lms: offset %0d at gear %0d, mismatch from %0.1f to %0d LSB", k,
+           env.lms_model.state[c].gear, env.conv.offset_error[k], sign * 60);
   seen = env.lms_model.drop_events.size();
-  env.conv.offset_error[k] += sign * 24.0;
+  env.conv.offset_error[k] = sign * 60.0;
 
   found_above = 1'b0;
   found_zero = 1'b0;
@@ -847,6 +849,8 @@ task automatic lms_drop(elb_env env);
     end
     drop = env.lms_model.drop_events[seen];
     seen++;
+    $display("lms: drop of coefficient %0d at gear %0d on edge %0d", drop.c, drop.gear_before,
+             drop.edge_number);
     if (drop.c != c) continue;
     lms_tb_read_loop(env, c, state_value, gear_value, "after a drop");
     if (gear_value[7:4] != 4'(env.lms_model.state[c].drop_count))
@@ -880,6 +884,11 @@ task automatic lms_drop(elb_env env);
   end
   $display("lms: drops %0d, gears down %0d, unlocks %0d", env.lms_model.drops,
            env.lms_model.gear_downs, env.lms_model.unlocks);
+  for (int i = 0; i < SUBADCS; i++)
+    $display("lms: offset %0d at %0d (mismatch %0.1f LSB), LOOP_STATE 0x%08h LOOP_GEAR 0x%08h", i,
+             env.lms_model.coef_value(COEF_OFFSET0 + i), env.conv.offset_error[i],
+             env.lms_model.loop_state_word(COEF_OFFSET0 + i),
+             env.lms_model.loop_gear_word(COEF_OFFSET0 + i));
   if (!found_above) env.fail("lms: no drop above gear 0 after the mismatch step; stimulus error");
   if (!found_zero) env.fail("lms: no drop at gear 0 after the mismatch step; stimulus error");
   lms_tb_check_registers(env, "after the drops");
