@@ -1288,6 +1288,78 @@ task automatic lms_skew_gate_edge(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// A dwell lowered under the count already reached raises the gear on the coefficient's next step
+task automatic lms_dwell_lowered(elb_env env);
+  int c;
+  int unsigned gear_events;
+  longint unsigned write_edge;
+  longint limit;
+  int unsigned count;
+  elb_lms_event_t change;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  elb_lms_write_t step_writes[$];
+  bit watching;
+
+  c = COEF_OFFSET0 + $urandom_range(3);
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  lms_tb_short_ladder(env, 8, 3);
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(env.probe_vif.mon_cb);
+      if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          env.probe_vif.mon_cb.store_write_source == REQ_LMS)
+        step_writes.push_back(elb_lms_write_t'{env.probe_vif.mon_cb.edge_count,
+                                               int'(env.probe_vif.mon_cb.store_write_index),
+                                               env.probe_vif.mon_cb.store_write_data});
+    end
+  join_none
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, "ladder");
+  limit = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (!(env.lms_model.state[c].gear == 1 && env.lms_model.state[c].dwell >= 6) &&
+         env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  if (!(env.lms_model.state[c].gear == 1 && env.lms_model.state[c].dwell >= 6)) begin
+    env.fail("lms: no dwell of 6 or more at gear 1; stimulus error");
+  end else begin
+    // D of 2 makes gear 1 end at 4 steps, under the dwell already counted
+    lms_tb_wait_quiet(env);
+    gear_events = env.lms_model.gear_events.size();
+    lms_tb_write(env, TB_REG_DWELL_CFG, {2'b00, 10'd8, 10'd8, 10'd2});
+    write_edge = env.lms_model.bridge_writes[$].edge_number;
+    limit = env.conv.next_beat() + 20 * VOTE_WINDOW;
+    while (env.conv.next_beat() < limit) begin
+      @(posedge env.adc_vif.clk);
+      if (env.lms_model.gear_events.size() > gear_events &&
+          env.lms_model.gear_events[$].c == c) break;
+    end
+    if (env.lms_model.gear_events.size() == gear_events) begin
+      env.fail("lms: no gear change after the dwell was lowered");
+    end else begin
+      change = env.lms_model.gear_events[$];
+      count = 0;
+      foreach (step_writes[i])
+        if (step_writes[i].index == tb_coef_word(c) && step_writes[i].edge_number > write_edge &&
+            step_writes[i].edge_number <= change.edge_number)
+          count++;
+      lms_tb_read_loop(env, c, state_value, gear_value, "after the lowered dwell");
+      $display("lms: offset %0d went to gear %0d on step %0d after the dwell was lowered", c,
+               change.gear_after, count);
+      if (change.c != c || change.gear_after != 2 || count != 1)
+        env.fail($sformatf("lms: coefficient %0d reached gear %0d on step %0d after the dwell was lowered, expected gear 2 on step 1",
+                           change.c, change.gear_after, count));
+      if (gear_value[3:0] != 2 || gear_value[29:12] != 0)
+        env.fail($sformatf("lms: LOOP_GEAR[%0d] 0x%08h after the lowered dwell", c, gear_value));
+    end
+  end
+  watching = 1'b0;
+  lms_tb_check_registers(env, "after the lowered dwell");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1310,6 +1382,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_runaway_locked": lms_runaway_locked(env);
     "lms_clip_lane0": lms_clip_lane0(env);
     "lms_skew_gate_edge": lms_skew_gate_edge(env);
+    "lms_dwell_lowered": lms_dwell_lowered(env);
     "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);
     default: known = 1'b0;
   endcase
