@@ -699,7 +699,7 @@ task automatic lms_gear_ladder(elb_env env, int t);
   int unsigned dwell;
   int unsigned count;
   longint unsigned lock_edge;
-  longint unsigned step_edges[int][$];
+  elb_lms_write_t step_writes[$];
   bit watching;
   int unsigned seen;
   int unsigned checked;
@@ -725,8 +725,9 @@ task automatic lms_gear_ladder(elb_env env, int t);
       @(env.probe_vif.mon_cb);
       if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
           env.probe_vif.mon_cb.store_write_source == REQ_LMS)
-        step_edges[int'(env.probe_vif.mon_cb.store_write_index)].push_back(
-            env.probe_vif.mon_cb.edge_count);
+        step_writes.push_back(elb_lms_write_t'{env.probe_vif.mon_cb.edge_count,
+                                               int'(env.probe_vif.mon_cb.store_write_index),
+                                               env.probe_vif.mon_cb.store_write_data});
     end
   join_none
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001 << t));
@@ -760,9 +761,10 @@ task automatic lms_gear_ladder(elb_env env, int t);
               env.lms_model.lock_events[i].edge_number <= change.edge_number)
             lock_edge = env.lms_model.lock_events[i].edge_number;
         count = 0;
-        foreach (step_edges[tb_coef_word(change.c)][i])
-          if (step_edges[tb_coef_word(change.c)][i] > lock_edge &&
-              step_edges[tb_coef_word(change.c)][i] <= change.edge_number)
+        foreach (step_writes[i])
+          if (step_writes[i].index == tb_coef_word(change.c) &&
+              step_writes[i].edge_number > lock_edge &&
+              step_writes[i].edge_number <= change.edge_number)
             count++;
         if (count != dwell * ((1 << change.gear_after) - 1))
           env.fail($sformatf("lms: offset %0d reached gear %0d on step %0d after its lock, expected %0d",
@@ -827,13 +829,15 @@ task automatic lms_drop(elb_env env);
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
   lms_tb_wait_gear(env, c, 1, 90 * VOTE_WINDOW, "ladder before the step");
 
-  // The mismatch steps by 24 LSB, about 100 steps at gear 1
+  // The mismatch jumps across zero to 60 LSB on the other side. The offset vote leans only
+  // weakly on an error of a few LSB, so a smaller step does not make the steps go one way.
   lms_tb_wait_quiet(env);
   lms_tb_write(env, REG_ALARM, 32'h1 << TB_ALARM_DROP);
-  $display("lms: offset %0d at gear %0d, mismatch steps by %0d LSB", k,
-           env.lms_model.state[c].gear, sign * 24);
+  sign = env.conv.offset_error[k] > 0.0 ? -1 : 1;
+  $display("lms: offset %0d at gear %0d, mismatch from %0.1f to %0d LSB", k,
+           env.lms_model.state[c].gear, env.conv.offset_error[k], sign * 60);
   seen = env.lms_model.drop_events.size();
-  env.conv.offset_error[k] += sign * 24.0;
+  env.conv.offset_error[k] = sign * 60.0;
 
   found_above = 1'b0;
   found_zero = 1'b0;
@@ -845,6 +849,8 @@ task automatic lms_drop(elb_env env);
     end
     drop = env.lms_model.drop_events[seen];
     seen++;
+    $display("lms: drop of coefficient %0d at gear %0d on edge %0d", drop.c, drop.gear_before,
+             drop.edge_number);
     if (drop.c != c) continue;
     lms_tb_read_loop(env, c, state_value, gear_value, "after a drop");
     if (gear_value[7:4] != 4'(env.lms_model.state[c].drop_count))
@@ -878,6 +884,11 @@ task automatic lms_drop(elb_env env);
   end
   $display("lms: drops %0d, gears down %0d, unlocks %0d", env.lms_model.drops,
            env.lms_model.gear_downs, env.lms_model.unlocks);
+  for (int i = 0; i < SUBADCS; i++)
+    $display("lms: offset %0d at %0d (mismatch %0.1f LSB), LOOP_STATE 0x%08h LOOP_GEAR 0x%08h", i,
+             env.lms_model.coef_value(COEF_OFFSET0 + i), env.conv.offset_error[i],
+             env.lms_model.loop_state_word(COEF_OFFSET0 + i),
+             env.lms_model.loop_gear_word(COEF_OFFSET0 + i));
   if (!found_above) env.fail("lms: no drop above gear 0 after the mismatch step; stimulus error");
   if (!found_zero) env.fail("lms: no drop at gear 0 after the mismatch step; stimulus error");
   lms_tb_check_registers(env, "after the drops");
@@ -1277,6 +1288,78 @@ task automatic lms_skew_gate_edge(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// A dwell lowered under the count already reached raises the gear on the coefficient's next step
+task automatic lms_dwell_lowered(elb_env env);
+  int c;
+  int unsigned gear_events;
+  longint unsigned write_edge;
+  longint limit;
+  int unsigned count;
+  elb_lms_event_t change;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  elb_lms_write_t step_writes[$];
+  bit watching;
+
+  c = COEF_OFFSET0 + $urandom_range(3);
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  lms_tb_short_ladder(env, 8, 3);
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(env.probe_vif.mon_cb);
+      if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          env.probe_vif.mon_cb.store_write_source == REQ_LMS)
+        step_writes.push_back(elb_lms_write_t'{env.probe_vif.mon_cb.edge_count,
+                                               int'(env.probe_vif.mon_cb.store_write_index),
+                                               env.probe_vif.mon_cb.store_write_data});
+    end
+  join_none
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, "ladder");
+  limit = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (!(env.lms_model.state[c].gear == 1 && env.lms_model.state[c].dwell >= 6) &&
+         env.conv.next_beat() < limit)
+    @(posedge env.adc_vif.clk);
+  if (!(env.lms_model.state[c].gear == 1 && env.lms_model.state[c].dwell >= 6)) begin
+    env.fail("lms: no dwell of 6 or more at gear 1; stimulus error");
+  end else begin
+    // D of 2 makes gear 1 end at 4 steps, under the dwell already counted
+    lms_tb_wait_quiet(env);
+    gear_events = env.lms_model.gear_events.size();
+    lms_tb_write(env, TB_REG_DWELL_CFG, {2'b00, 10'd8, 10'd8, 10'd2});
+    write_edge = env.lms_model.bridge_writes[$].edge_number;
+    limit = env.conv.next_beat() + 20 * VOTE_WINDOW;
+    while (env.conv.next_beat() < limit) begin
+      @(posedge env.adc_vif.clk);
+      if (env.lms_model.gear_events.size() > gear_events &&
+          env.lms_model.gear_events[$].c == c) break;
+    end
+    if (env.lms_model.gear_events.size() == gear_events) begin
+      env.fail("lms: no gear change after the dwell was lowered");
+    end else begin
+      change = env.lms_model.gear_events[$];
+      count = 0;
+      foreach (step_writes[i])
+        if (step_writes[i].index == tb_coef_word(c) && step_writes[i].edge_number > write_edge &&
+            step_writes[i].edge_number <= change.edge_number)
+          count++;
+      lms_tb_read_loop(env, c, state_value, gear_value, "after the lowered dwell");
+      $display("lms: offset %0d went to gear %0d on step %0d after the dwell was lowered", c,
+               change.gear_after, count);
+      if (change.c != c || change.gear_after != 2 || count != 1)
+        env.fail($sformatf("lms: coefficient %0d reached gear %0d on step %0d after the dwell was lowered, expected gear 2 on step 1",
+                           change.c, change.gear_after, count));
+      if (gear_value[3:0] != 2 || gear_value[29:12] != 0)
+        env.fail($sformatf("lms: LOOP_GEAR[%0d] 0x%08h after the lowered dwell", c, gear_value));
+    end
+  end
+  watching = 1'b0;
+  lms_tb_check_registers(env, "after the lowered dwell");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1299,6 +1382,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_runaway_locked": lms_runaway_locked(env);
     "lms_clip_lane0": lms_clip_lane0(env);
     "lms_skew_gate_edge": lms_skew_gate_edge(env);
+    "lms_dwell_lowered": lms_dwell_lowered(env);
     "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);
     default: known = 1'b0;
   endcase
