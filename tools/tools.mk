@@ -12,6 +12,10 @@ SIM_TEST_RUN = $(SIMULATOR) sim --threads 1 --cache {build}/cache -f {files} --t
 SIM_TEST_OPTIONS = --warm
 SIM_FAIL_RE = ^(ERROR|FATAL):|^$(SIMULATOR): error
 
+# Simulator's Verilator-compatible front end, which takes Verilator's options and a C++ harness
+# (make spurs). Verilator itself can stand in: SIM_VERILATE=verilator.
+SIM_VERILATE = $(SIMULATOR) verilate
+
 # Synthesis tool's elaboration with the chip rules: no latch, loop, undriven or multiply driven net.
 # The macro's simulation model only declares its ports here, so it is read as a trusted black box.
 ELAB_RUN = $(SYNTHESIS) lint --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
