@@ -1,6 +1,5 @@
-# Long runs of the convergence and spur targets under Verilator, not in CI. `make converge` and
-# `make spurs` each run their tests of dv/tests/perf.list and print one line per seed with the
-# figures and the wall time. Included by the Makefile after TOP_LISTS.
+# Long runs of the convergence and spur targets, not in CI, each printing one line per seed with
+# the figures and the wall time. Included by the Makefile after TOP_LISTS.
 
 PERF_LIST := $(TESTS)/perf.list
 PERF_OUT ?= $(BUILD)/perf
@@ -12,12 +11,13 @@ PERF_ROW := '%-14s %-4s %5s %-8s %9s  %s\n'
 # These runs take hours, so they stay out of the CI test lists
 TOP_LISTS := $(filter-out $(PERF_LIST),$(TOP_LISTS))
 
+# `make converge` runs the perf_converge tests of dv/tests/perf.list in the class testbench under
+# Verilator
 .PHONY: converge spurs
 
 converge: PERF_TEST := perf_converge
-spurs: PERF_TEST := perf_spur
 
-converge spurs:
+converge:
 	@mkdir -p $(PERF_OUT)/$@ $(PERF_OUT)/dumps
 	@grep -E '^$(PERF_TEST)[[:space:]]' $(PERF_LIST) > $(PERF_OUT)/$@/tests.list
 	@$(RUN_TESTS) run --out $(PERF_OUT)/$@/run --jobs $(PERF_JOBS) --timeout $(PERF_TIMEOUT) \
@@ -33,6 +33,56 @@ converge spurs:
 	  printf $(PERF_ROW) "$$name" "$$variant" "$$seed" "$$verdict" "$$seconds" "$${figures:-$$reason}"; \
 	done; \
 	exit $${status:-0}
+
+# `make spurs` runs the compiled top level of each variant in the C++ harness of dv/spur/, with no
+# scoreboard (the other tests check bit-exactness). Each seed runs its loops for SPUR_SAMPLES
+# samples, holds them and dumps 1,024 stream beats, which dv/model/spur.py measures. GOS is held
+# to SPUR_LIMIT and GO is only reported. The harness is built once per variant and thread count.
+SPUR_OUT ?= $(PERF_OUT)/spurs
+SPUR_SAMPLES ?= 2^28
+SPUR_VARIANTS ?= gos go
+SPUR_SEEDS ?=
+SPUR_SEEDS_gos = $(or $(SPUR_SEEDS),2)
+SPUR_SEEDS_go = $(or $(SPUR_SEEDS),1)
+SPUR_THREADS ?= 1
+SPUR_JOBS ?= 4
+SPUR_LIMIT ?= -66
+SPUR_TIMEOUT ?= 21600
+SPUR_ROW := '%-7s %5s %-7s %8s %9s %7s %7s %7s  %s\n'
+
+SPUR_SOURCES := dv/spur/elb_spur_main.cpp dv/spur/elb_spur_conv.h sw/elb_tiadc_regs.h $(MACRO_MODELS) \
+  rtl/elb_tiadc_gos.f rtl/elb_tiadc_go.f $(sort $(shell grep -hv '^//' rtl/elb_tiadc_gos.f rtl/elb_tiadc_go.f))
+SPUR_HARNESS = $(SPUR_OUT)/$(1)-t$(SPUR_THREADS)/elb_spur
+SPUR_RUNS = $(foreach v,$(SPUR_VARIANTS),$(foreach s,$(shell seq 1 $(SPUR_SEEDS_$(v))),$(v):$(s)))
+
+$(SPUR_OUT)/%/elb_spur: $(SPUR_SOURCES)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(SIM_VERILATE) --cc --exe --build -O3 --threads $(SPUR_THREADS) -j $(VERILATOR_JOBS) \
+	  --prefix Vdut --top-module elb_tiadc_$(firstword $(subst -t, ,$*)) \
+	  -f rtl/elb_tiadc_$(firstword $(subst -t, ,$*)).f $(MACRO_MODELS) -Wno-fatal -Wno-lint -Wno-style \
+	  -CFLAGS "-O2 -DELB_SPUR_THREADS=$(SPUR_THREADS) -I$(abspath dv/spur) -I$(abspath sw)" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -Mdir $(@D) -o elb_spur $(abspath dv/spur/elb_spur_main.cpp) > $(@D)/build.log 2>&1 \
+	  || { tail -20 $(@D)/build.log; exit 1; }
+
+spurs: $(foreach v,$(SPUR_VARIANTS),$(call SPUR_HARNESS,$(v)))
+	@rm -f $(SPUR_OUT)/*.row $(SPUR_OUT)/*.log $(SPUR_OUT)/dump-*.txt
+	@start=$$(date +%s); \
+	printf '%s\n' $(SPUR_RUNS) | xargs -P $(SPUR_JOBS) -I{} sh -c 'run={}; \
+	  bash dv/spur/spur_seed.sh $(SPUR_OUT)/$${run%%:*}-t$(SPUR_THREADS)/elb_spur $${run%%:*} $${run#*:} \
+	    $(SPUR_SAMPLES) $(SPUR_LIMIT) $(SPUR_OUT) $(SPUR_TIMEOUT) || true'; \
+	printf $(SPUR_ROW) variant seed result seconds cycles/s image offset worst "first lock (samples); reason"; \
+	status=0; \
+	for run in $(SPUR_RUNS); do \
+	  row=$(SPUR_OUT)/$${run%%:*}-$${run#*:}.row; \
+	  if [ ! -s $$row ]; then printf $(SPUR_ROW) $${run%%:*} $${run#*:} FAIL - - - - - "no result"; status=1; continue; fi; \
+	  IFS=$$'\t' read -r variant seed verdict seconds speed image offset figure locks reason < $$row; \
+	  printf $(SPUR_ROW) "$$variant" "$$seed" "$$verdict" "$$seconds" "$$speed" "$$image" "$$offset" "$$figure" \
+	    "$$locks$${reason:+; $$reason}"; \
+	  [ "$$verdict" != FAIL ] || status=1; \
+	done; \
+	echo "spurs: $(SPUR_SAMPLES) samples a seed, limit $(SPUR_LIMIT) dBc for GOS, wall time $$(($$(date +%s) - start)) s, logs and dumps in $(SPUR_OUT)"; \
+	exit $$status
 
 # The NumPy loop model at the reset values of the loop words: lock times on 8 seeds per variant
 # and the spur figure of the set frozen after 2^26 samples
