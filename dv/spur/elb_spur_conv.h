@@ -173,8 +173,11 @@ class Converter {
 
   // Lane constants: amplitude, gain, phase and the sub-converter's own sampling instant
   void prepare() {
+    phasor_beat_ = ~0ull;
     for (int t = 0; t < kTones; t++) {
       const double cycles = (tone_bin[t] + detune[t]) / kRecord;
+      rotation_re_[t] = std::cos(kTwoPi * cycles * kLanes);
+      rotation_im_[t] = std::sin(kTwoPi * cycles * kLanes);
       for (int i = 0; i < kLanes; i++) {
         const int k = i % kSubadcs;
         const double angle = kTwoPi * cycles * (i + skew[k]) + phase[t];
@@ -185,27 +188,40 @@ class Converter {
     }
   }
 
-  // Sample 16 b + i is sum over tones of Im(lane constant x exp(j 2 pi f 16 b)). The beat phase
-  // is reduced exactly: bin b / 1024 in integers, the detune part in double.
-  void analog(uint64_t b, double* value) const {
+  // Sample 16 b + i is the sum over tones of Im(lane constant x exp(j 2 pi f 16 b)). The beat
+  // phasor of each tone advances by one complex product per beat and is set again from the
+  // exact phase every record, with the bin part b x bin / 1024 reduced in integers.
+  void analog(uint64_t b, double* value) {
+    if (b != phasor_beat_ || b % kRecordBeats == 0) {
+      for (int t = 0; t < kTones; t++) {
+        const uint64_t whole =
+            (b % kRecordBeats) * static_cast<uint64_t>(tone_bin[t]) % kRecordBeats;
+        const double drift = static_cast<double>(b) * detune[t] / kRecordBeats;
+        const double turns = static_cast<double>(whole) / kRecordBeats + drift - std::floor(drift);
+        phasor_re_[t] = std::cos(kTwoPi * turns);
+        phasor_im_[t] = std::sin(kTwoPi * turns);
+      }
+    }
     for (int i = 0; i < kLanes; i++) value[i] = offset[i % kSubadcs];
     for (int t = 0; t < kTones; t++) {
-      const uint64_t whole = (b % kRecordBeats) * static_cast<uint64_t>(tone_bin[t]) % kRecordBeats;
-      double turns = static_cast<double>(whole) / kRecordBeats;
-      if (detune[t] != 0.0) {
-        const double drift = static_cast<double>(b) * detune[t] / kRecordBeats;
-        turns += drift - std::floor(drift);
-      }
-      const double re = std::cos(kTwoPi * turns);
-      const double im = std::sin(kTwoPi * turns);
+      const double re = phasor_re_[t];
+      const double im = phasor_im_[t];
       for (int i = 0; i < kLanes; i++) value[i] += lane_re_[t][i] * im + lane_im_[t][i] * re;
+      phasor_re_[t] = re * rotation_re_[t] - im * rotation_im_[t];
+      phasor_im_[t] = re * rotation_im_[t] + im * rotation_re_[t];
     }
+    phasor_beat_ = b + 1;
   }
 
   Random random_;
   Random noise_;
   double lane_re_[kTones][kLanes];
   double lane_im_[kTones][kLanes];
+  double rotation_re_[kTones];
+  double rotation_im_[kTones];
+  double phasor_re_[kTones];
+  double phasor_im_[kTones];
+  uint64_t phasor_beat_ = ~0ull;
   std::vector<double> table_;
 };
 
