@@ -1,6 +1,4 @@
-// Spur run of the compiled top level: converter model, APB master, stream capture and dump.
-// We drive the two clocks in time order, let the loops run for a number of samples, hold them,
-// and dump 1,024 consecutive stream beats corrected with the frozen coefficients.
+// Spur run of the compiled top level, without a scoreboard
 
 #include <chrono>
 #include <cinttypes>
@@ -37,6 +35,11 @@ constexpr uint64_t kApbTimeout = 100000;
 constexpr int kSampleBits = 12;
 constexpr int kOutBits = 16;
 
+// Frames of 8 blocks of 32 beats
+constexpr unsigned kBlockLen = 32;
+constexpr unsigned kBlocks = 8;
+constexpr uint64_t kRecordSkip = 256;
+
 const char* const kTypeNames[3] = {"offset", "gain", "skew"};
 
 struct Options {
@@ -49,9 +52,6 @@ struct Options {
   double offset = 48.0;
   double skew = 0.01;
   bool loops = true;
-  unsigned block_len = 32;
-  unsigned blocks = 8;
-  uint64_t record_skip = 256;
   uint64_t progress_beats = 0;
 };
 
@@ -116,7 +116,7 @@ Options parse_options(int argc, char** argv) {
 class Bench {
  public:
   Bench(const Options& options, Converter& converter)
-      : options_(options), converter_(converter), context_(new VerilatedContext) {
+      : converter_(converter), context_(new VerilatedContext) {
     context_->threads(ELB_SPUR_THREADS);
     dut_.reset(new Vdut(context_.get()));
     dut_->adc_clk = 0;
@@ -228,8 +228,6 @@ class Bench {
   uint64_t start_edge() const { return start_edge_; }
   uint64_t stream_beats() const { return stream_beats_; }
   uint64_t framing_errors() const { return framing_errors_; }
-  uint64_t next_beat() const { return adc_edges_; }
-  uint32_t status() const { return dut_->status; }
   uint64_t samples_since_start() const {
     return start_edge_ == kNever ? 0 : (adc_edges_ - start_edge_) * kLanes;
   }
@@ -255,9 +253,7 @@ class Bench {
     dut_->adc_frame_sync = (b % frame_beats()) == 0;
   }
 
-  uint64_t frame_beats() const {
-    return static_cast<uint64_t>(options_.block_len) * options_.blocks;
-  }
+  static constexpr uint64_t frame_beats() { return static_cast<uint64_t>(kBlockLen) * kBlocks; }
 
   void sample_system_outputs() {
     // Stream: tready is high, so a beat moves on every edge with tvalid
@@ -266,7 +262,7 @@ class Bench {
       const bool last = dut_->axis_tlast;
       if (user) block_position_ = 0;
       if (block_position_ != kNever) {
-        const bool expect_last = block_position_ == options_.block_len - 1;
+        const bool expect_last = block_position_ == kBlockLen - 1;
         if (last != expect_last || (block_position_ > 0 && user)) framing_errors_++;
         block_position_ = last ? kNever : block_position_ + 1;
       } else {
@@ -324,7 +320,6 @@ class Bench {
     }
   }
 
-  const Options& options_;
   Converter& converter_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vdut> dut_;
@@ -417,7 +412,7 @@ int main(int argc, char** argv) {
   for (int tries = 0; !(bench.read(ELB_STATUS) & ELB_STATUS_CONV_READY); tries++)
     if (tries > 1000) fail("converter domain never ready");
 
-  bench.write(ELB_FRAME_CFG, ELB_FRAME_CFG_VALUE(options.block_len, options.blocks));
+  bench.write(ELB_FRAME_CFG, ELB_FRAME_CFG_VALUE(kBlockLen, kBlocks));
   uint32_t enable = 0;
   uint32_t hold = 0;
   for (int t = 0; options.loops && t < types; t++) {
@@ -474,11 +469,11 @@ int main(int argc, char** argv) {
     std::printf("spur: LOOP_STATE[%d] 0x%08X\n", k, state);
   }
 
-  // Tones onto their bins from the next beat. Stream beats that left the datapath before that
-  // beat are fewer than the FIFO depth plus the pipeline, so skipping 256 clears them all.
+  // Tones onto their bins from the next beat. Beats sampled before it but not yet streamed are
+  // fewer than the FIFO depth plus the pipeline, so skipping 256 stream beats clears them all.
   converter.retune();
-  bench.record_from(bench.stream_beats() + options.record_skip);
-  const uint64_t limit = bench.adc_edges() + 4 * (options.record_skip + kRecordBeats);
+  bench.record_from(bench.stream_beats() + kRecordSkip);
+  const uint64_t limit = bench.adc_edges() + 4 * (kRecordSkip + kRecordBeats);
   while (!bench.record_full()) {
     bench.run_adc(64);
     if (bench.adc_edges() > limit) fail("stream gave no %d beats after the tones moved", kRecordBeats);
