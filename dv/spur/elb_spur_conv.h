@@ -91,7 +91,7 @@ class Converter {
   // of a bin off their bins while the loops run
   Converter(uint64_t seed, bool with_skew, double gain_corner = 0.03, double offset_corner = 48.0,
             double skew_corner = 0.01, double peak_dbfs = -6.0)
-      : random_(seed), noise_(seed * 0x2545F4914F6CDD1Dull + 1) {
+      : random_(seed), noise_(seed * 0x2545F4914F6CDD1Dull + 1), with_skew_(with_skew) {
     mixed_signs(gain, gain_corner);
     mixed_signs(offset, offset_corner);
     if (with_skew) {
@@ -114,6 +114,15 @@ class Converter {
     prepare();
     table_.assign(static_cast<size_t>(kRecordBeats) * kLanes, 0.0);
     for (int b = 0; b < kRecordBeats; b++) analog(b, &table_[static_cast<size_t>(b) * kLanes]);
+  }
+
+  // Step change of one sub-converter's mismatch, from the next beat on. A converter built without
+  // skew mismatch keeps none.
+  void step_change(int subconverter, double gain_step, double skew_step) {
+    gain[subconverter] += gain_step;
+    if (with_skew_) skew[subconverter] += skew_step;
+    table_.clear();
+    prepare();
   }
 
   // Codes and over-range bits of beat b
@@ -215,6 +224,7 @@ class Converter {
 
   Random random_;
   Random noise_;
+  bool with_skew_;
   double lane_re_[kTones][kLanes];
   double lane_im_[kTones][kLanes];
   double rotation_re_[kTones];

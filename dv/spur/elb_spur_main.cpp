@@ -2,6 +2,7 @@
 
 #include <chrono>
 #include <cinttypes>
+#include <cmath>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -34,6 +35,11 @@ constexpr uint64_t kSysPeriod = 10416667;
 constexpr uint64_t kApbTimeout = 100000;
 constexpr int kSampleBits = 12;
 constexpr int kOutBits = 16;
+constexpr double kSampleRate = 1.28e9;
+
+// Coefficient errors in ppm of gain and ppm of the aggregate period, the loop model's units
+constexpr double kGainOne = ELB_GAIN_ONE;
+constexpr double kPpm = kGainOne / 1e6;
 
 // Frames of 8 blocks of 32 beats
 constexpr unsigned kBlockLen = 32;
@@ -53,6 +59,11 @@ struct Options {
   double skew = 0.01;
   bool loops = true;
   uint64_t progress_beats = 0;
+  uint64_t step_at = 0;
+  int step_sub = 2;
+  double step_gain = 0.005;
+  double step_skew = 0.003;
+  std::string trace;
 };
 
 [[noreturn]] void fail(const char* format, ...) {
@@ -90,6 +101,8 @@ Options parse_options(int argc, char** argv) {
       options.poll_beats = parse_count(value("--poll-beats"));
     } else if (arg == "--dump") {
       options.dump = value("--dump");
+    } else if (arg == "--no-dump") {
+      options.dump.clear();
     } else if (arg == "--gain") {
       options.gain = std::atof(value("--gain"));
     } else if (arg == "--offset") {
@@ -100,16 +113,35 @@ Options parse_options(int argc, char** argv) {
       options.loops = false;
     } else if (arg == "--progress-beats") {
       options.progress_beats = parse_count(value("--progress-beats"));
+    } else if (arg == "--step-at") {
+      options.step_at = parse_count(value("--step-at"));
+    } else if (arg == "--step-sub") {
+      options.step_sub = std::atoi(value("--step-sub"));
+    } else if (arg == "--step-gain") {
+      options.step_gain = std::atof(value("--step-gain"));
+    } else if (arg == "--step-skew") {
+      options.step_skew = std::atof(value("--step-skew"));
+    } else if (arg == "--trace") {
+      options.trace = value("--trace");
     } else if (arg.rfind("+verilator+", 0) == 0) {
       continue;
     } else {
       fail("unknown option %s (--variant gos|go, --seed N, --samples N|2^N, --poll-beats N, "
-           "--dump FILE, --gain G, --offset LSB, --skew TS, --no-loops, --progress-beats N)",
+           "--dump FILE, --no-dump, --gain G, --offset LSB, --skew TS, --no-loops, "
+           "--progress-beats N, --step-at N|2^N, --step-sub K, --step-gain G, --step-skew TS, "
+           "--trace FILE)",
            arg.c_str());
     }
   }
   if (options.variant != "gos" && options.variant != "go") fail("variant must be gos or go");
   if (options.poll_beats == 0) fail("--poll-beats must be at least 1");
+  if (options.step_at) {
+    if (options.step_at % kLanes || options.step_at >= options.samples)
+      fail("--step-at must be a whole beat before the end of the run");
+    if (options.step_sub < 0 || options.step_sub >= kSubadcs)
+      fail("--step-sub must be a sub-converter 0 to %d", kSubadcs - 1);
+    if (!options.loops) fail("a step change needs the loops");
+  }
   return options;
 }
 
@@ -180,6 +212,16 @@ class Bench {
     while (adc_edges_ < until) advance();
   }
 
+  // Step change of the converter's mismatch, applied to the beat of sample count samples
+  void schedule_step(uint64_t samples, int subconverter, double gain, double skew) {
+    if (start_edge_ == kNever) fail("a step change can only be scheduled after reset");
+    step_edge_ = start_edge_ + samples / kLanes;
+    step_sub_ = subconverter;
+    step_gain_ = gain;
+    step_skew_ = skew;
+  }
+  bool stepped() const { return step_edge_ != kNever && adc_edges_ >= step_edge_; }
+
   void set_resets(bool adc, bool sys) {
     dut_->adc_rst_n = adc;
     dut_->sys_rst_n = sys;
@@ -240,6 +282,7 @@ class Bench {
 
   void drive_beat(uint64_t b) {
     Beat beat;
+    if (b == step_edge_) converter_.step_change(step_sub_, step_gain_, step_skew_);
     converter_.beat(b, beat);
     for (int word = 0; word < kLanes * kSampleBits / 32; word++) dut_->adc_sample[word] = 0;
     for (int i = 0; i < kLanes; i++) {
@@ -331,6 +374,10 @@ class Bench {
   uint64_t sys_edges_ = 0;
   uint64_t start_edge_ = kNever;
   uint64_t status_lock_edge_[3] = {kNever, kNever, kNever};
+  uint64_t step_edge_ = kNever;
+  int step_sub_ = 0;
+  double step_gain_ = 0.0;
+  double step_skew_ = 0.0;
 
   ApbPhase apb_phase_ = ApbPhase::kIdle;
   uint32_t apb_address_ = 0;
@@ -351,10 +398,10 @@ struct Coefficients {
   uint32_t word[3][kSubadcs];
 };
 
-Coefficients read_coefficients(Bench& bench, bool gos) {
+Coefficients read_coefficients(Bench& bench, bool gos, bool offsets = true) {
   Coefficients set{};
   for (int k = 0; k < kSubadcs; k++) {
-    set.word[0][k] = bench.read(ELB_OFFSET(k));
+    set.word[0][k] = offsets ? bench.read(ELB_OFFSET(k)) : 0;
     set.word[1][k] = bench.read(ELB_GAIN(k));
     set.word[2][k] = gos ? bench.read(ELB_SKEW(k)) : 0;
   }
@@ -373,6 +420,219 @@ std::string describe(const Coefficients& set, int types) {
   }
   return text;
 }
+
+// Gains and skews as one set. A step sequence that lands between two reads of a pass would mix
+// values from before and after it, so passes are repeated until two in a row agree.
+Coefficients read_set(Bench& bench, bool gos) {
+  Coefficients previous = read_coefficients(bench, gos, false);
+  for (int pass = 0; pass < 8; pass++) {
+    const Coefficients current = read_coefficients(bench, gos, false);
+    if (std::memcmp(&current, &previous, sizeof current) == 0) return current;
+    previous = current;
+  }
+  fail("gains and skews still moving after 9 passes over the set");
+}
+
+// Error of the set against the centred correction of the converter's mismatch, in ppm, with the
+// common mode of the gains and of the skews removed, as the loop model computes it
+void differential_error(const Converter& converter, const Coefficients& set,
+                        double error[3][kSubadcs]) {
+  double inverse[kSubadcs];
+  double inverse_sum = 0.0;
+  double skew_mean = 0.0;
+  for (int k = 0; k < kSubadcs; k++) {
+    inverse[k] = 1.0 / (1.0 + converter.gain[k]);
+    inverse_sum += inverse[k];
+    skew_mean += converter.skew[k] / kSubadcs;
+  }
+  for (int k = 0; k < kSubadcs; k++) {
+    const double ideal_gain = kSubadcs * inverse[k] / inverse_sum * kGainOne;
+    const double ideal_skew = -(converter.skew[k] - skew_mean) * kGainOne;
+    error[0][k] = 0.0;
+    error[1][k] = (static_cast<double>(set.word[1][k]) - ideal_gain) / kPpm;
+    error[2][k] = (static_cast<double>(static_cast<int32_t>(set.word[2][k])) - ideal_skew) / kPpm;
+  }
+  for (int t = 1; t < 3; t++) {
+    double mean = 0.0;
+    for (int k = 0; k < kSubadcs; k++) mean += error[t][k] / kSubadcs;
+    for (int k = 0; k < kSubadcs; k++) error[t][k] -= mean;
+  }
+}
+
+// Re-convergence of the stepped sub-converter, measured like the loop model. The settled
+// residual of a type is the RMS error of its decision-driven coefficients (1 to 3) over the
+// polls in the last quarter of the run before the step. The re-convergence time is the first
+// poll after the step whose error of the stepped coefficient is within twice that residual.
+class Recovery {
+ public:
+  Recovery(const Options& options, int types, const Converter& converter)
+      : options_(options), types_(types), converter_(converter) {
+    if (!options.trace.empty()) {
+      trace_ = std::fopen(options.trace.c_str(), "w");
+      if (!trace_) fail("cannot open %s", options.trace.c_str());
+      std::fprintf(trace_, "# samples, gains 0..3, skews 0..3, errors of gains 0..3 and skews "
+                           "0..3 in ppm, LOOP_STATE and LOOP_GEAR of the stepped gain and skew\n");
+    }
+    for (auto& watch : watches_) watch = Watch{};
+  }
+  ~Recovery() {
+    if (trace_) std::fclose(trace_);
+  }
+
+  void poll(Bench& bench) {
+    const Coefficients set = read_set(bench, types_ == 3);
+    uint32_t state[3] = {};
+    uint32_t gear[3] = {};
+    for (int t = 1; t < types_; t++) {
+      const int c = t * kSubadcs + options_.step_sub;
+      state[t] = bench.read(ELB_LOOP_STATE(c));
+      gear[t] = bench.read(ELB_LOOP_GEAR(c));
+    }
+    const uint64_t sample = bench.samples_since_start();
+    const bool after = bench.stepped();
+    double error[3][kSubadcs];
+    differential_error(converter_, set, error);
+
+    for (int t = 1; t < types_; t++) {
+      Watch& watch = watches_[t];
+      const double value = std::fabs(error[t][options_.step_sub]);
+      const Loop loop{(state[t] & ELB_LOOP_STATE_LOCKED) != 0,
+                      (gear[t] & ELB_LOOP_GEAR_GEAR_MASK) >> ELB_LOOP_GEAR_GEAR_SHIFT,
+                      (gear[t] & ELB_LOOP_GEAR_DROPS_MASK) >> ELB_LOOP_GEAR_DROPS_SHIFT};
+      if (!after) {
+        if (sample > options_.step_at - options_.step_at / 4) {
+          for (int k = 1; k < kSubadcs; k++) watch.square += error[t][k] * error[t][k];
+          watch.count += kSubadcs - 1;
+        }
+        watch.before = loop;
+        continue;
+      }
+
+      if (!watch.started) {
+        watch.started = true;
+        watch.residual = watch.count ? std::sqrt(watch.square / watch.count) : NAN;
+        watch.lowest = loop;
+        watch.last_logged = watch.before;
+      }
+      const uint64_t since = sample - options_.step_at;
+      if (watch.back == Bench::kNever && value <= 2.0 * watch.residual) watch.back = since;
+      if (value < watch.closest) {
+        watch.closest = value;
+        watch.closest_at = since;
+      }
+      watch.final = value;
+      if (rank(loop) < rank(watch.lowest)) watch.lowest = loop;
+      watch.end = loop;
+      if (!(loop == watch.last_logged) && watch.logged < kLoggedChanges) {
+        std::printf("spur: %s %d %s at %" PRIu64 " samples after the step, error %.0f %s\n",
+                    kTypeNames[t], options_.step_sub, describe_loop(loop).c_str(), since, value,
+                    kUnits[t]);
+        watch.last_logged = loop;
+        watch.logged++;
+      }
+    }
+
+    if (trace_) {
+      std::fprintf(trace_, "%" PRIu64, sample);
+      for (int t = 1; t < 3; t++)
+        for (int k = 0; k < kSubadcs; k++)
+          std::fprintf(trace_, " %" PRId32, static_cast<int32_t>(set.word[t][k]));
+      for (int t = 1; t < 3; t++)
+        for (int k = 0; k < kSubadcs; k++) std::fprintf(trace_, " %.1f", error[t][k]);
+      for (int t = 1; t < 3; t++) std::fprintf(trace_, " 0x%08X 0x%08X", state[t], gear[t]);
+      std::fprintf(trace_, "\n");
+    }
+  }
+
+  // One line per watched type for the table, then the verdict
+  bool report() const {
+    bool back = true;
+    for (int t = 1; t < types_; t++) {
+      const Watch& watch = watches_[t];
+      if (!watch.started) fail("no coefficient poll after the step");
+      if (!watch.count || !std::isfinite(watch.residual))
+        fail("no coefficient poll in the last quarter before the step");
+      const double limit = 2.0 * watch.residual;
+      if (watch.back != Bench::kNever) {
+        std::printf("spur: %s %d back within %.0f %s (twice the settled residual %.1f) after "
+                    "%" PRIu64 " samples, %.3f ms\n",
+                    kTypeNames[t], options_.step_sub, limit, kUnits[t], watch.residual,
+                    watch.back, watch.back / kSampleRate * 1e3);
+      } else {
+        std::printf("spur: %s %d not back within %.0f %s (twice the settled residual %.1f) "
+                    "after %" PRIu64 " samples: closest %.0f at %" PRIu64 " samples, %.0f at the "
+                    "end\n",
+                    kTypeNames[t], options_.step_sub, limit, kUnits[t], watch.residual,
+                    options_.samples - options_.step_at, watch.closest, watch.closest_at,
+                    watch.final);
+        back = false;
+      }
+      std::printf("spur: %s %d before the step %s, lowest after it %s, at the end %s\n",
+                  kTypeNames[t], options_.step_sub, describe_loop(watch.before).c_str(),
+                  describe_loop(watch.lowest).c_str(), describe_loop(watch.end).c_str());
+      const std::string time = watch.back == Bench::kNever ? "-" : std::to_string(watch.back);
+      char ms[32] = "-";
+      if (watch.back != Bench::kNever)
+        std::snprintf(ms, sizeof ms, "%.3f", watch.back / kSampleRate * 1e3);
+      std::printf("recovery: %s %.1f %.1f %s %s %s %s %s %.0f %.0f\n", kTypeNames[t],
+                  watch.residual, limit, time.c_str(), ms, short_loop(watch.before).c_str(),
+                  short_gear(watch.lowest).c_str(), short_loop(watch.end).c_str(), watch.closest,
+                  watch.final);
+    }
+    return back;
+  }
+
+ private:
+  struct Loop {
+    bool locked = false;
+    unsigned gear = 0;
+    unsigned drops = 0;
+    bool operator==(const Loop& other) const {
+      return locked == other.locked && gear == other.gear && drops == other.drops;
+    }
+  };
+
+  struct Watch {
+    double square = 0.0;
+    uint64_t count = 0;
+    double residual = NAN;
+    bool started = false;
+    uint64_t back = Bench::kNever;
+    double closest = INFINITY;
+    uint64_t closest_at = 0;
+    double final = NAN;
+    Loop before;
+    Loop lowest;
+    Loop end;
+    Loop last_logged;
+    int logged = 0;
+  };
+
+  static constexpr int kLoggedChanges = 48;
+  static constexpr const char* kUnits[3] = {"LSB", "ppm", "ppm Ts"};
+
+  // ACQUIRE ranks below every gear
+  static int rank(const Loop& loop) { return loop.locked ? static_cast<int>(loop.gear) + 1 : 0; }
+
+  static std::string describe_loop(const Loop& loop) {
+    return (loop.locked ? "locked in gear " + std::to_string(loop.gear) : std::string("acquiring")) +
+           ", " + std::to_string(loop.drops) + " drops";
+  }
+
+  // Gear or acq, and the drop count after a slash
+  static std::string short_gear(const Loop& loop) {
+    return loop.locked ? std::to_string(loop.gear) : std::string("acq");
+  }
+  static std::string short_loop(const Loop& loop) {
+    return short_gear(loop) + "/" + std::to_string(loop.drops);
+  }
+
+  const Options& options_;
+  const int types_;
+  const Converter& converter_;
+  Watch watches_[3];
+  FILE* trace_ = nullptr;
+};
 
 }  // namespace
 
@@ -421,7 +681,18 @@ int main(int argc, char** argv) {
   }
   bench.write(ELB_LOOP_CTRL, enable);
 
-  // Loops run; LOOP_SUMMARY is polled for the first lock of each loop type
+  std::unique_ptr<Recovery> recovery;
+  if (options.step_at) {
+    bench.schedule_step(options.step_at, options.step_sub, options.step_gain, options.step_skew);
+    recovery.reset(new Recovery(options, types, converter));
+    std::printf("spur: step change after %" PRIu64 " samples on sub-converter %d: gain %+.4f",
+                options.step_at, options.step_sub, options.step_gain);
+    if (gos) std::printf(", skew %+.4f Ts", options.step_skew);
+    std::printf("\n");
+  }
+
+  // Loops run; LOOP_SUMMARY is polled for the first lock of each loop type, and with a step
+  // change the gains and skews are polled too
   uint64_t poll_lock[3] = {Bench::kNever, Bench::kNever, Bench::kNever};
   uint64_t next_progress = options.progress_beats;
   while (bench.samples_since_start() < options.samples) {
@@ -431,6 +702,7 @@ int main(int argc, char** argv) {
     for (int t = 0; t < types; t++)
       if (poll_lock[t] == Bench::kNever && ((summary >> t) & 1))
         poll_lock[t] = bench.samples_since_start();
+    if (recovery) recovery->poll(bench);
     if (options.progress_beats && bench.adc_edges() >= next_progress) {
       next_progress += options.progress_beats;
       std::printf("spur: %" PRIu64 " samples, LOOP_SUMMARY 0x%X, %.0f s\n",
@@ -460,29 +732,40 @@ int main(int argc, char** argv) {
   std::printf("spur: LOOP_SUMMARY 0x%X after %" PRIu64 " samples\n", summary, run_samples);
 
   // Hold the loops and let any step sequence in flight finish before the set is read
-  bench.write(ELB_LOOP_CTRL, enable | hold);
-  bench.run_adc(128);
-  const Coefficients frozen = read_coefficients(bench, gos);
-  std::printf("spur: coefficients held: %s\n", describe(frozen, types).c_str());
+  const bool record = !options.dump.empty();
+  Coefficients frozen{};
+  if (record) {
+    bench.write(ELB_LOOP_CTRL, enable | hold);
+    bench.run_adc(128);
+    frozen = read_coefficients(bench, gos);
+    std::printf("spur: coefficients held: %s\n", describe(frozen, types).c_str());
+  } else {
+    std::printf("spur: coefficients at the end: %s\n",
+                describe(read_coefficients(bench, gos), types).c_str());
+  }
   for (int k = 0; k < kSubadcs * types; k++) {
     const uint32_t state = bench.read(ELB_LOOP_STATE(k));
-    std::printf("spur: LOOP_STATE[%d] 0x%08X\n", k, state);
+    const uint32_t gear = bench.read(ELB_LOOP_GEAR(k));
+    std::printf("spur: LOOP_STATE[%d] 0x%08X, LOOP_GEAR[%d] 0x%08X\n", k, state, k, gear);
   }
 
   // Tones onto their bins from the next beat. Beats sampled before it but not yet streamed are
   // fewer than the FIFO depth plus the pipeline, so skipping 256 stream beats clears them all.
-  converter.retune();
-  bench.record_from(bench.stream_beats() + kRecordSkip);
-  const uint64_t limit = bench.adc_edges() + 4 * (kRecordSkip + kRecordBeats);
-  while (!bench.record_full()) {
-    bench.run_adc(64);
-    if (bench.adc_edges() > limit) fail("stream gave no %d beats after the tones moved", kRecordBeats);
-  }
+  if (record) {
+    converter.retune();
+    bench.record_from(bench.stream_beats() + kRecordSkip);
+    const uint64_t limit = bench.adc_edges() + 4 * (kRecordSkip + kRecordBeats);
+    while (!bench.record_full()) {
+      bench.run_adc(64);
+      if (bench.adc_edges() > limit)
+        fail("stream gave no %d beats after the tones moved", kRecordBeats);
+    }
 
-  // The set must not have moved while the record passed
-  const Coefficients after = read_coefficients(bench, gos);
-  if (std::memcmp(&after, &frozen, sizeof after) != 0)
-    fail("coefficients moved during the record: %s", describe(after, types).c_str());
+    // The set must not have moved while the record passed
+    const Coefficients after = read_coefficients(bench, gos);
+    if (std::memcmp(&after, &frozen, sizeof after) != 0)
+      fail("coefficients moved during the record: %s", describe(after, types).c_str());
+  }
   const uint32_t alarm = bench.read(ELB_ALARM);
   const uint32_t drops = bench.read(ELB_DROP_COUNT);
   const uint32_t frame = bench.read(ELB_FRAME_STATUS);
@@ -492,30 +775,34 @@ int main(int argc, char** argv) {
               converter.clipped);
 
   // Write the dump before judging, so that a failed run can still be looked at
-  FILE* dump = std::fopen(options.dump.c_str(), "w");
-  if (!dump) fail("cannot open %s", options.dump.c_str());
-  std::fprintf(dump, "# variant %s, seed %" PRIu64 ", %" PRIu64 " samples before hold\n",
-               options.variant.c_str(), options.seed, run_samples);
-  std::fprintf(dump, "# tones %s\n", tones.c_str());
-  std::fprintf(dump, "# coefficients %s\n", describe(frozen, types).c_str());
-  std::fprintf(dump, "# LOOP_SUMMARY 0x%X\n", summary);
-  for (const auto& beat : bench.record()) {
-    for (int i = 0; i < kLanes; i++) std::fprintf(dump, i ? " %d" : "%d", beat[i]);
-    std::fprintf(dump, "\n");
+  if (record) {
+    FILE* dump = std::fopen(options.dump.c_str(), "w");
+    if (!dump) fail("cannot open %s", options.dump.c_str());
+    std::fprintf(dump, "# variant %s, seed %" PRIu64 ", %" PRIu64 " samples before hold\n",
+                 options.variant.c_str(), options.seed, run_samples);
+    std::fprintf(dump, "# tones %s\n", tones.c_str());
+    std::fprintf(dump, "# coefficients %s\n", describe(frozen, types).c_str());
+    std::fprintf(dump, "# LOOP_SUMMARY 0x%X\n", summary);
+    for (const auto& beat : bench.record()) {
+      for (int i = 0; i < kLanes; i++) std::fprintf(dump, i ? " %d" : "%d", beat[i]);
+      std::fprintf(dump, "\n");
+    }
+    if (std::fclose(dump) != 0) fail("cannot write %s", options.dump.c_str());
   }
-  if (std::fclose(dump) != 0) fail("cannot write %s", options.dump.c_str());
 
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
   std::printf("spur: %" PRIu64 " converter cycles in %.1f s, %.0f cycles/s\n", bench.adc_edges(),
               seconds, bench.adc_edges() / seconds);
 
+  const bool back = !recovery || recovery->report();
   if (alarm & (ELB_ALARM_OVERFLOW | ELB_ALARM_UNDERFLOW | ELB_ALARM_FRAME))
     fail("stream alarm raised (ALARM 0x%03X)", alarm);
   if (drops != 0) fail("%u blocks dropped", drops);
   if (bench.framing_errors() != 0) fail("%" PRIu64 " beats out of block order", bench.framing_errors());
   for (int t = 0; options.loops && t < types; t++)
     if (!((summary >> t) & 1)) fail("%s loop not locked at the end of the run", kTypeNames[t]);
-  std::printf("spur: dump of %d beats in %s\n", kRecordBeats, options.dump.c_str());
+  if (!back) fail("not back within twice the settled residual by the end of the run");
+  if (record) std::printf("spur: dump of %d beats in %s\n", kRecordBeats, options.dump.c_str());
   return 0;
 }
