@@ -84,6 +84,51 @@ spurs: $(foreach v,$(SPUR_VARIANTS),$(call SPUR_HARNESS,$(v)))
 	echo "spurs: $(SPUR_SAMPLES) samples a seed, limit $(SPUR_LIMIT) dBc for GOS, wall time $$(($$(date +%s) - start)) s, logs and dumps in $(SPUR_OUT)"; \
 	exit $$status
 
+# `make reconverge` runs the harness of make spurs with a step change of one sub-converter's
+# mismatch after RECONVERGE_STEP_AT samples (+0.5% gain and, in GOS, +0.3% of the aggregate period
+# in skew, on sub-converter 2 as in the loop model) and polls the gains and skews every
+# RECONVERGE_POLL beats. Each row gives the settled residual before the step, the time until the
+# stepped coefficient is back within twice that residual, and its gears and drop counts. A seed
+# that is not back by the end of the run fails.
+RECONVERGE_OUT ?= $(PERF_OUT)/reconverge
+RECONVERGE_SAMPLES ?= 2^28
+RECONVERGE_STEP_AT ?= 2^27
+RECONVERGE_POLL ?= 2048
+RECONVERGE_ROW := '%-7s %4s %-6s %7s  %8s %10s %7s %-9s %-5s  %8s %10s %7s %-9s %-5s  %s\n'
+
+.PHONY: reconverge
+
+reconverge: $(foreach v,$(SPUR_VARIANTS),$(call SPUR_HARNESS,$(v)))
+	@mkdir -p $(RECONVERGE_OUT)
+	@rm -f $(RECONVERGE_OUT)/*.row $(RECONVERGE_OUT)/*.log $(RECONVERGE_OUT)/trace-*.txt
+	@start=$$(date +%s); \
+	printf '%s\n' $(SPUR_RUNS) | xargs -P $(SPUR_JOBS) -I{} sh -c 'run={}; \
+	  bash dv/spur/reconverge_seed.sh $(SPUR_OUT)/$${run%%:*}-t$(SPUR_THREADS)/elb_spur $${run%%:*} \
+	    $${run#*:} $(RECONVERGE_SAMPLES) $(RECONVERGE_STEP_AT) $(RECONVERGE_POLL) $(RECONVERGE_OUT) \
+	    $(SPUR_TIMEOUT) || true'; \
+	printf $(RECONVERGE_ROW) "" "" "" "" gain "" "" "" "" skew "" "" "" "" ""; \
+	printf $(RECONVERGE_ROW) variant seed result seconds residual samples ms gears drops \
+	  residual samples ms gears drops reason; \
+	status=0; \
+	for run in $(SPUR_RUNS); do \
+	  row=$(RECONVERGE_OUT)/$${run%%:*}-$${run#*:}.row; \
+	  if [ ! -s $$row ]; then \
+	    printf $(RECONVERGE_ROW) $${run%%:*} $${run#*:} FAIL - - - - - - - - - - - "no result"; \
+	    status=1; continue; \
+	  fi; \
+	  IFS=$$'\t' read -r variant seed verdict seconds gain_residual gain_back gain_ms gain_gears \
+	    gain_drops skew_residual skew_back skew_ms skew_gears skew_drops reason < $$row; \
+	  printf $(RECONVERGE_ROW) "$$variant" "$$seed" "$$verdict" "$$seconds" "$$gain_residual" \
+	    "$$gain_back" "$$gain_ms" "$$gain_gears" "$$gain_drops" "$$skew_residual" "$$skew_back" \
+	    "$$skew_ms" "$$skew_gears" "$$skew_drops" "$$reason"; \
+	  [ "$$verdict" = PASS ] || status=1; \
+	done; \
+	echo "reconverge: step after $(RECONVERGE_STEP_AT) of $(RECONVERGE_SAMPLES) samples, residuals in ppm" \
+	  "(of the period for skew), samples and ms at 1.28 GS/s from the step until back within twice" \
+	  "the residual, gears before>lowest>end (acq: acquiring), drops before>end;" \
+	  "wall time $$(($$(date +%s) - start)) s, logs and traces in $(RECONVERGE_OUT)"; \
+	exit $$status
+
 # The NumPy loop model at the reset values of the loop words: lock times on 8 seeds per variant
 # and the spur figure of the set frozen after 2^26 samples
 .PHONY: loop-model
