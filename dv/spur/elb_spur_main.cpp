@@ -527,6 +527,7 @@ class Recovery {
         std::printf("spur: %s %d %s at %" PRIu64 " samples after the step, error %.0f %s\n",
                     kTypeNames[t], options_.step_sub, describe_loop(loop).c_str(), since, value,
                     kUnits[t]);
+        std::fflush(stdout);
         watch.last_logged = loop;
         watch.logged++;
       }
@@ -689,6 +690,7 @@ int main(int argc, char** argv) {
                 options.step_at, options.step_sub, options.step_gain);
     if (gos) std::printf(", skew %+.4f Ts", options.step_skew);
     std::printf("\n");
+    std::fflush(stdout);
   }
 
   // Loops run; LOOP_SUMMARY is polled for the first lock of each loop type, and with a step

@@ -27,8 +27,9 @@ reason=""
 if [ "$status" = 124 ]; then
   reason="timed out after $timeout_s s"
 elif [ "$status" != 0 ]; then
-  reason=$(grep -m1 -E '^spur: FAIL: ' "$log" | sed 's/^spur: FAIL: //')
-  reason=${reason:-"harness exit $status"}
+  # A seed that is not back says so per type below
+  reason=$(grep -m1 -E '^spur: FAIL: ' "$log" | sed 's/^spur: FAIL: //' | grep -v '^not back within')
+  grep -q '^spur: FAIL: not back within' "$log" || reason=${reason:-"harness exit $status"}
 fi
 
 # Fields of a type: residual, samples and ms to come back, gears before, lowest and at the end,
@@ -49,8 +50,10 @@ for type in gain skew; do
   fi
   read -r _ _ residual limit back ms before lowest end closest final <<< "$line"
   fields+=("$residual" "$back" "$ms" "${before%/*}>$lowest>${end%/*}" "${before#*/}>${end#*/}")
+  unit=ppm
+  [ "$type" = skew ] && unit="ppm Ts"
   if [ "$back" = - ]; then
-    reason="${reason:+$reason; }$type not back within $limit, closest $closest, $final at the end"
+    reason="${reason:+$reason; }$type not back within $limit $unit: closest $closest, $final at the end"
   fi
 done
 
