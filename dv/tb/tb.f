@@ -13,6 +13,12 @@ rtl/checkers/elb_scrubber_chk.sv
 rtl/checkers/elb_health_mon_chk.sv
 rtl/checkers/elb_lms_vote_chk.sv
 rtl/checkers/elb_lms_step_chk.sv
+rtl/checkers/elb_tmr_chk.sv
+rtl/checkers/elb_fifo_block_chk.sv
+rtl/checkers/elb_scrub_order_chk.sv
+rtl/checkers/elb_mailbox_chk.sv
+rtl/checkers/elb_bridge_answer_chk.sv
+rtl/checkers/elb_frame_status_chk.sv
 rtl/checkers/elb_control_bind.sv
 rtl/checkers/elb_fifo_bind.sv
 rtl/checkers/elb_frame_align_bind.sv
@@ -20,6 +26,10 @@ rtl/checkers/elb_scrubber_bind.sv
 rtl/checkers/elb_health_mon_bind.sv
 rtl/checkers/elb_lms_vote_bind.sv
 rtl/checkers/elb_lms_bind.sv
+rtl/checkers/elb_tmr_bind.sv
+rtl/checkers/elb_fifo_block_bind.sv
+rtl/checkers/elb_bridge_order_bind.sv
+rtl/checkers/elb_frame_status_bind.sv
 +incdir+dv/tb
 dv/tb/elb_tb_pkg.sv
 dv/tb/tb_elb_tiadc.sv
