@@ -1,0 +1,308 @@
+// Register bridge and status mailbox across their two clocks
+//
+// The APB side and the converter side inputs are free, and each side leaves reset on its own
+// first clock edge. With TWO_CLOCKS set, each clock toggles on the steps on which its tick is
+// set, and without it both sides run on one clock. We count
+// the accesses and mailbox copies on each side and compare the counts where the two ends
+// hand over.
+module elb_bridge_fv
+  import elb_pkg::*;
+#(
+    parameter bit TWO_CLOCKS = 1'b1
+) (
+    input logic                                      clk,
+    input logic                                      sys_tick,
+    input logic                                      conv_tick,
+    input logic                                      apb_psel,
+    input logic                                      apb_penable,
+    input logic                                      apb_pwrite,
+    input logic [APB_ADDR_W-1:0]                     apb_paddr,
+    input logic [APB_DATA_W-1:0]                     apb_pwdata,
+    input logic [APB_DATA_W/8-1:0]                   apb_pstrb,
+    input logic [STORE_WORDS-1:0][STORE_DATA_W-1:0]  store_word,
+    input logic                                      store_grant,
+    input logic [EVENTS-1:0]                         conv_event,
+    input logic [LOOP_TYPES-1:0]                     loop_lock,
+    input frame_state_e                              frame_state
+);
+
+  logic                     sys_clk;
+  logic                     conv_clk;
+  logic                     sys_started_q = 1'b0;
+  logic                     conv_started_q = 1'b0;
+  logic [2:0]               sys_rst_n;
+  logic [2:0]               conv_rst_n;
+
+  logic [APB_DATA_W-1:0]    apb_prdata;
+  logic                     apb_pready;
+  logic                     apb_pslverr;
+  logic                     sys_conv_request;
+  logic                     sys_conv_tag;
+  logic                     sys_conv_write;
+  logic [APB_ADDR_W-1:2]    sys_conv_addr;
+  logic [APB_DATA_W-1:0]    sys_conv_wdata;
+  logic [APB_DATA_W/8-1:0]  sys_conv_strobe;
+  logic                     sys_conv_link_request;
+  logic                     conv_sys_ack;
+  logic                     conv_sys_ack_tag;
+  logic [APB_DATA_W-1:0]    conv_sys_rdata;
+  logic                     conv_sys_error;
+  logic                     conv_sys_link_ack;
+  logic                     conv_sys_down;
+  logic                     conv_sys_mailbox_request;
+  conv_status_t             conv_sys_mailbox_status;
+  logic [EVENTS-1:0]        conv_sys_mailbox_toggle;
+  logic                     conv_sys_mailbox_fresh;
+  logic                     sys_conv_mailbox_ack;
+  logic                     alarm_irq;
+  logic [31:0]              status;
+  logic                     bridge_store_valid;
+  logic [STORE_ADDR_W-1:0]  bridge_store_index;
+  logic [STORE_DATA_W-1:0]  bridge_store_data;
+  logic                     bridge_ingress_clear_valid;
+  logic [SUBADCS-1:0]       bridge_ingress_clear_mask;
+  logic                     bridge_scrub_clear_corrections;
+  logic                     bridge_scrub_clear_recoveries;
+
+  // Clocks and resets
+  if (TWO_CLOCKS) begin : gen_two_clocks
+    elb_fv_clock u_sys_clock (
+        .tick(sys_tick),
+        .clk (sys_clk)
+    );
+
+    elb_fv_clock u_conv_clock (
+        .tick(conv_tick),
+        .clk (conv_clk)
+    );
+
+    always_comb assume (sys_tick || conv_tick);
+  end else begin : gen_one_clock
+    assign sys_clk  = clk;
+    assign conv_clk = clk;
+  end
+
+  always_ff @(posedge sys_clk) sys_started_q <= 1'b1;
+  always_ff @(posedge conv_clk) conv_started_q <= 1'b1;
+
+  assign sys_rst_n  = {3{sys_started_q}};
+  assign conv_rst_n = {3{conv_started_q}};
+
+  // APB4 requester rules: the setup phase comes first, and the transfer holds until ready
+  logic apb_held_q = 1'b0;
+  logic apb_setup_q = 1'b0;
+  logic [APB_ADDR_W+APB_DATA_W+APB_DATA_W/8:0] apb_payload_q;
+
+  always_ff @(posedge sys_clk) begin
+    apb_setup_q   <= apb_psel && !apb_penable;
+    apb_held_q    <= apb_psel && apb_penable && !apb_pready;
+    apb_payload_q <= {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb};
+  end
+
+  always_comb begin
+    if (apb_psel && apb_penable) begin
+      assume (apb_setup_q || apb_held_q);
+      assume ({apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb} == apb_payload_q);
+    end
+    if (apb_held_q) assume (apb_psel && apb_penable);
+  end
+
+  elb_apb_regs #(
+      .VARIANT(VARIANT_GOS)
+  ) u_sys (
+      .clk                     (sys_clk),
+      .rst_n                   (sys_rst_n),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_paddr               (apb_paddr),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (3'b000),
+      .apb_prdata              (apb_prdata),
+      .apb_pready              (apb_pready),
+      .apb_pslverr             (apb_pslverr),
+      .sys_conv_request        (sys_conv_request),
+      .sys_conv_tag            (sys_conv_tag),
+      .sys_conv_write          (sys_conv_write),
+      .sys_conv_addr           (sys_conv_addr),
+      .sys_conv_wdata          (sys_conv_wdata),
+      .sys_conv_strobe         (sys_conv_strobe),
+      .sys_conv_link_request   (sys_conv_link_request),
+      .conv_sys_ack            (conv_sys_ack),
+      .conv_sys_ack_tag        (conv_sys_ack_tag),
+      .conv_sys_rdata          (conv_sys_rdata),
+      .conv_sys_error          (conv_sys_error),
+      .conv_sys_link_ack       (conv_sys_link_ack),
+      .conv_sys_down           (conv_sys_down),
+      .conv_sys_mailbox_request(conv_sys_mailbox_request),
+      .conv_sys_mailbox_status (conv_sys_mailbox_status),
+      .conv_sys_mailbox_toggle (conv_sys_mailbox_toggle),
+      .conv_sys_mailbox_fresh  (conv_sys_mailbox_fresh),
+      .sys_conv_mailbox_ack    (sys_conv_mailbox_ack),
+      .fifo_regs_level         ('0),
+      .fifo_regs_stream_active (1'b0),
+      .fifo_regs_underflow     (1'b0),
+      .alarm_irq               (alarm_irq),
+      .status                  (status)
+  );
+
+  elb_reg_bridge u_conv (
+      .clk                           (conv_clk),
+      .rst_n                         (conv_rst_n),
+      .sys_conv_request              (sys_conv_request),
+      .sys_conv_tag                  (sys_conv_tag),
+      .sys_conv_write                (sys_conv_write),
+      .sys_conv_addr                 (sys_conv_addr),
+      .sys_conv_wdata                (sys_conv_wdata),
+      .sys_conv_strobe               (sys_conv_strobe),
+      .sys_conv_link_request         (sys_conv_link_request),
+      .conv_sys_ack                  (conv_sys_ack),
+      .conv_sys_ack_tag              (conv_sys_ack_tag),
+      .conv_sys_rdata                (conv_sys_rdata),
+      .conv_sys_error                (conv_sys_error),
+      .conv_sys_link_ack             (conv_sys_link_ack),
+      .conv_sys_down                 (conv_sys_down),
+      .conv_sys_mailbox_request      (conv_sys_mailbox_request),
+      .conv_sys_mailbox_status       (conv_sys_mailbox_status),
+      .conv_sys_mailbox_toggle       (conv_sys_mailbox_toggle),
+      .conv_sys_mailbox_fresh        (conv_sys_mailbox_fresh),
+      .sys_conv_mailbox_ack          (sys_conv_mailbox_ack),
+      .store_bridge_word             (store_word),
+      .bridge_store_valid            (bridge_store_valid),
+      .bridge_store_index            (bridge_store_index),
+      .bridge_store_data             (bridge_store_data),
+      .store_bridge_grant            (store_grant),
+      .ingress_bridge_over_range     ('0),
+      .bridge_ingress_clear_valid    (bridge_ingress_clear_valid),
+      .bridge_ingress_clear_mask     (bridge_ingress_clear_mask),
+      .align_bridge_frame_state      (frame_state),
+      .align_bridge_frame_status     ('0),
+      .fifo_bridge_drop_count        ('0),
+      .scrub_bridge_corrections      ('0),
+      .scrub_bridge_recoveries       ('0),
+      .bridge_scrub_clear_corrections(bridge_scrub_clear_corrections),
+      .bridge_scrub_clear_recoveries (bridge_scrub_clear_recoveries),
+      .lms_bridge_coef_status        ('0),
+      .lms_bridge_loop_lock          (loop_lock),
+      .mon_bridge_flags              ('0),
+      .mon_bridge_stuck_bits         ('0),
+      .mon_bridge_missing_codes      ('0),
+      .mon_bridge_leaky              ('0),
+      .conv_bridge_event             (conv_event)
+  );
+
+  // Converter side: accesses performed, and mailbox copies loaded with the events they carry
+  localparam int unsigned COUNT_W = 4;
+
+  logic [COUNT_W-1:0]    performed_q = '0;
+  logic                  performed_tag_q;
+  logic [APB_DATA_W-1:0] performed_rdata_q;
+  logic                  performed_error_q;
+  logic [COUNT_W-1:0]    loaded_q = '0;
+  logic [EVENTS-1:0]     loaded_toggle_q = '0;
+  logic [EVENTS-1:0]     events_since_load_q = '0;
+  logic                  conv_respond;
+  logic                  conv_load;
+
+  assign conv_respond = u_conv.respond;
+  assign conv_load = u_conv.mailbox_load;
+
+  always_ff @(posedge conv_clk) begin
+    if (conv_started_q) begin
+      if (conv_respond) begin
+        performed_q <= performed_q + COUNT_W'(1);
+        performed_tag_q <= sys_conv_tag;
+        performed_rdata_q <= u_conv.read_data;
+        performed_error_q <= u_conv.respond_error;
+      end
+      if (conv_load) begin
+        loaded_q <= loaded_q + COUNT_W'(1);
+        loaded_toggle_q <= u_conv.mailbox_d.toggle;
+        events_since_load_q <= '0;
+      end else begin
+        events_since_load_q <= events_since_load_q | conv_event;
+      end
+    end
+  end
+
+  // System side: accesses issued and completed, mailbox copies taken
+  logic [COUNT_W-1:0] issued_q = '0;
+  logic [COUNT_W-1:0] answered_q = '0;
+  logic [COUNT_W-1:0] taken_q = '0;
+  logic               sys_issue;
+  logic               sys_answer;
+  logic               sys_take;
+
+  assign sys_issue  = u_sys.payload_load;
+  assign sys_answer = u_sys.response_load;
+  assign sys_take   = u_sys.mailbox_capture;
+
+  always_ff @(posedge sys_clk) begin
+    if (sys_started_q) begin
+      if (sys_issue) issued_q <= issued_q + COUNT_W'(1);
+      if (sys_answer) answered_q <= answered_q + COUNT_W'(1);
+      if (sys_take) taken_q <= taken_q + COUNT_W'(1);
+    end
+  end
+
+  // One access at a time, each performed once, and every answer is the one to the access
+  // that waits for it
+  always_ff @(posedge sys_clk) begin
+    if (sys_started_q) begin
+      if (sys_issue) assert (answered_q == issued_q && performed_q == issued_q);
+      if (sys_answer) begin
+        assert (performed_q == issued_q);
+        assert (answered_q + COUNT_W'(1) == issued_q);
+        assert (performed_tag_q == sys_conv_tag);
+        assert (conv_sys_rdata == performed_rdata_q);
+        assert (conv_sys_error == performed_error_q);
+      end
+    end
+  end
+
+  always_ff @(posedge conv_clk) begin
+    if (conv_started_q && conv_respond) begin
+      assert (performed_q + COUNT_W'(1) == issued_q);
+      assert (sys_conv_tag == u_sys.bridge_q.tag);
+    end
+  end
+
+  // Every mailbox copy is taken exactly once and whole, and each copy toggles exactly the
+  // events seen since the copy before it
+  always_ff @(posedge conv_clk) begin
+    if (conv_started_q && conv_load) begin
+      assert (loaded_q == taken_q);
+      assert ((u_conv.mailbox_d.toggle ^ loaded_toggle_q) == (events_since_load_q | conv_event));
+    end
+  end
+
+  always_ff @(posedge sys_clk) begin
+    if (sys_started_q && sys_take) begin
+      assert (taken_q + COUNT_W'(1) == loaded_q);
+      assert (conv_sys_mailbox_toggle == loaded_toggle_q);
+    end
+  end
+
+  // The first copy after reset loads the toggles, and every later one raises the alarm of each
+  // event it toggles
+  logic               primed_q = 1'b0;
+  logic [EVENTS-1:0]  taken_toggle_q;
+
+  always_ff @(posedge sys_clk) begin
+    if (sys_started_q && sys_take) begin
+      primed_q <= 1'b1;
+      taken_toggle_q <= conv_sys_mailbox_toggle;
+      if (primed_q) begin
+        assert (u_sys.mailbox_event == (conv_sys_mailbox_toggle ^ taken_toggle_q));
+      end
+    end
+  end
+
+  // Reachability
+  always_ff @(posedge sys_clk) begin
+    cover (sys_answer);
+    cover (sys_take && primed_q && conv_sys_mailbox_toggle != taken_toggle_q);
+  end
+
+endmodule
