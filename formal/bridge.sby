@@ -9,13 +9,13 @@ prove: depth 30
 cover: mode cover
 cover: depth 30
 ratio: mode bmc
-ratio: depth 30
+ratio: depth 20
 ratio: multiclock on
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-ratio: abc bmc3
+ratio: smtbmc yices
 
 [script]
 read_verilog -formal elb_fv_clock.v

@@ -12,6 +12,7 @@ FORMAL_RUNS := \
   fifo=formal/fifo.sby:prove \
   fifo_cover=formal/fifo.sby:cover \
   fifo_ratio=formal/fifo.sby:ratio \
+  fifo_ratio_cover=formal/fifo.sby:ratio_cover \
   bridge=formal/bridge.sby:prove \
   bridge_cover=formal/bridge.sby:cover \
   bridge_ratio=formal/bridge.sby:ratio

@@ -39,7 +39,7 @@ def main():
     args = parser.parse_args()
 
     failed = 0
-    print(f"{'proof':<14} {'engine':<18} {'kind':<9} {'depth':>5} {'time':>6}  result")
+    print(f"{'proof':<18} {'engine':<18} {'kind':<9} {'depth':>5} {'time':>6}  result")
     for run in args.runs:
         name, _, target = run.partition("=")
         sby_file, _, task = target.partition(":")
@@ -59,7 +59,7 @@ def main():
         seconds = elapsed.group(1) if elapsed else "?"
         if result != "PASS":
             failed += 1
-        print(f"{name:<14} {found['engine'] or '?':<18} {kind:<9} {depth:>5} {seconds:>5}s  {result}")
+        print(f"{name:<18} {found['engine'] or '?':<18} {kind:<9} {depth:>5} {seconds:>5}s  {result}")
 
     passed = len(args.runs) - failed
     print(f"{passed} passed, {failed} failed")
