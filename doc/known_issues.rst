@@ -47,8 +47,20 @@ Checks not run
    * - coverage and formal proofs in CI
      - every unit now runs at the top level, so these CI steps are due.
        ``make coverage`` exists but was not run on this release, and its test
-       plan cover points are not collected. No SymbiYosys proof has been
-       written yet.
+       plan cover points are not collected. ``make formal`` runs the
+       SymbiYosys proofs.
+   * - FIFO and bridge proofs are bounded
+     - the FIFO proof holds for 28 cycles from reset and the bridge proof
+       for 30, with both sides on one clock. With two free clocks the FIFO
+       proof holds for 36 solver steps (one whole block) and the bridge proof
+       for 20 (its link handshake), because each clock edge takes two steps.
+       A block released at the fill level before its last beat is written is
+       not reached by any of them, since it needs a write side slower than the
+       read side. Resets in mid-traffic are not part of the proofs.
+   * - the estimator's side of a step that meets a bridge write of its word
+     - the store proof shows that the bridge write lands and the step's does
+       not, but that the step engine then ends the slot is tested
+       (``lms_apb_collision``) and not proved.
    * - layout, equivalence and gate-level simulation of this release
      - ``make pnr``, ``make equiv`` and ``make gls`` were not run after the
        estimator, the monitor and the scrubber were added. The figures in the

@@ -221,6 +221,150 @@ Verilator, starting from a random initial state.
        times on four seeds per variant, and the spur figure after 2^26
        samples (DR-3, DR-4)
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small harnesses in ``formal/``. Each
+harness reads the RTL through Yosys's slang front end, drives the unit's
+inputs freely, keeps its own count or copy of what the unit must do, and
+checks the unit with immediate assertions. A complete proof (k-induction or
+PDR) holds in every reachable state. A bounded proof holds on every run of up
+to its depth from reset. ``formal/results.py`` prints one line per run (name,
+engine, kind, depth, time, result), and any result but a pass fails the
+target, a missing status file included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Units
+     - What it shows
+     - Kind
+   * - ``tmr_vote``
+     - ``elb_tmr_reg``, ``elb_tmr_word``
+     - a single upset in one copy leaves the vote unchanged, a register's
+       copies agree again after the next edge, and a word keeps the upset
+       copy until it is written
+     - complete, k-induction
+   * - ``store``
+     - ``elb_tmr_store``
+     - at most one grant, to the first valid writer in the order recovery,
+       bridge, estimator, scrub. A write lands in its own word and no other
+       word changes on that edge, so a step that reads a voted offset and
+       writes it moved by one LSB in the same cycle always lands as that
+       value
+     - complete, k-induction
+   * - ``scrub``
+     - ``elb_scrubber`` with the store
+     - the scrubber reads word ``n`` in cycle ``n`` of every pass of
+       ``STORE_WORDS`` cycles. A rewrite is asked for only for a word with
+       one copy out, carries the vote that the word has in that cycle, and
+       is never made for a word written on the edge before. A recovery is
+       asked for only for a word whose copies all differ, is always granted,
+       and writes the snapshot limited to the coefficient's range or the
+       reset value
+     - complete, k-induction
+   * - ``fifo``, ``fifo_cover``
+     - ``elb_fifo_wr``, ``elb_fifo_rd``, ``elb_fifo_link``,
+       ``elb_ptr_sync``, a RAM model
+     - blocks enter the RAM whole and only on a block start offered while
+       locked, no entry is overwritten before it is read or read before it
+       is written, every beat leaves the stream once and in order with
+       ``tuser`` and ``tlast`` at its block's ends, a block is released only
+       at the fill level or once its last beat is in, and the Gray counters
+       change by at most one bit per edge. The cover run shows a whole block
+       reaching the stream and a dropped block within the same depth
+     - bounded, 28 cycles, both sides on one clock
+   * - ``fifo_ratio``, ``fifo_ratio_cover``
+     - as ``fifo``
+     - the same assertions with two free clocks. The cover run shows a whole
+       block reaching the stream (at step 35) and a dropped block
+     - bounded, 36 solver steps
+   * - ``bridge``, ``bridge_cover``
+     - ``elb_apb_regs``, ``elb_reg_bridge``
+     - a new access starts only when the last one is answered and was
+       performed once, an answer is taken only with the tag of the waiting
+       access and carries the data and error of that access, every mailbox
+       copy is taken exactly once and whole, each copy toggles exactly the
+       events seen since the one before, and every copy after the first
+       raises the alarm of each event it toggles. The cover run shows an
+       answered access and an alarm raised by a copy
+     - bounded, 30 cycles, both sides on one clock
+   * - ``bridge_ratio``
+     - as ``bridge``
+     - the same assertions with two free clocks, through the link handshake
+       of both ends
+     - bounded, 20 solver steps
+
+The FIFO harness reads a copy of ``elb_pkg`` that ``formal/formal.mk`` makes
+with the FIFO cut to 8 entries and a fill level of 4, and blocks of 1 to 6
+beats. Data is one bit wide. One written beat, picked by the solver, is
+followed to the stream, and since every other beat's data is free too, a read
+of the wrong entry would show. The other proofs use the package as it is, so
+they follow its word list.
+
+Two clocks are modelled in two ways. In the main FIFO and bridge runs both
+sides share one clock, which reaches deepest. In the ratio runs each side's
+clock comes from ``elb_fv_clock``, which toggles on the solver steps whose
+tick input is set, so the clocks keep any ratio and phase. Two steps make one
+edge of a clock, so 36 steps cover at most 18 cycles of either side, which is
+enough for the link handshake and one whole block, and the 20 steps of the
+bridge cover its link handshake only. In all FIFO
+and bridge runs each side leaves reset once, on its own first edge, and the
+three copies of every triplicated register are merged, since they share their
+reset and see no upset there. Resets in mid-traffic are left to the reset
+tests, and upsets to ``tmr_vote`` and the upset tests.
+
+What the proofs do not reach: a block released at the fill level before its
+last beat is written needs a write side slower than the read side, which the
+one-clock runs cannot show and the ratio runs do not reach in their depth.
+The release rule itself is asserted on every read, and ``a_release_rule`` in
+``elb_fifo_chk`` checks it in simulation. The estimator's own part of a step
+that meets a bridge write (the step ends) is not proved formally. The
+arbiter's part (the bridge write lands and the step's does not) is in
+``store``, and ``lms_apb_collision`` tests the whole.
+
+Every property also stands as a concurrent assertion in a checker bound into
+the unit, so that the tests check it in the simulator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Assertions in simulation
+   * - ``tmr_vote``
+     - ``a_vote_kept`` in ``elb_tmr_chk``, bound into every ``elb_tmr_reg``
+       and ``elb_tmr_word``
+   * - ``store``
+     - ``a_grant_lowest``, ``a_write_valid``, ``a_one_write`` and
+       ``a_write_lands`` in ``elb_tmr_store_chk``
+   * - ``scrub``
+     - ``a_address_step``, ``a_pass_time``, ``a_recovery_on_three_way``,
+       ``a_recovery_value``, ``a_rewrite_on_two_to_one`` and
+       ``a_recovery_granted`` in ``elb_scrubber_chk``, and
+       ``a_rewrite_not_stale`` and ``a_recovery_not_stale`` in
+       ``elb_scrub_order_chk``
+   * - ``fifo``
+     - ``a_block_whole``, ``a_block_on_offer``, ``a_block_end`` and
+       ``a_beat_kept`` in ``elb_fifo_block_chk``; ``a_ptr_one_bit``,
+       ``a_count_one_bit``, ``a_no_write_when_full``,
+       ``a_no_read_when_empty`` and ``a_release_rule`` in ``elb_fifo_chk``;
+       ``a_start_has_user``, ``a_user_outside_block`` and
+       ``a_last_inside_block`` in ``elb_axis_chk``.
+       Order and loss are checked bit for bit by the scoreboard
+   * - ``bridge``
+     - ``a_answer_tag``, ``a_one_outstanding``, ``a_copy_raises`` and
+       ``a_first_copy_quiet`` in ``elb_bridge_answer_chk``;
+       ``a_copy_toggles`` in ``elb_mailbox_chk``; ``a_request_held``,
+       ``a_request_new_tag`` and ``a_payload_stable`` in
+       ``elb_control_chk``; ``a_ack_held``, ``a_ack_echoes_tag``,
+       ``a_mailbox_request_held`` and ``a_mailbox_copy_stable`` in
+       ``elb_reg_bridge_chk``
+
+``elb_frame_status_chk`` also checks the aligner's state against its
+agreement count as ``FRAME_STATUS`` shows it, from the first edge after
+reset.
+
 Mutants
 -------
 
@@ -229,6 +373,19 @@ the sources and runs the row's test, which must fail. The rows are deliberate
 test bugs, drawn over the units' lines, half in the sample datapath and half
 in the control logic. A later draw added rows for the monitor, the store, the
 scrubber and the estimator. The table gives each row's disposition.
+
+A row that no test can kill names ``equiv`` and its unit in the test column,
+and ``make mutant-proofs`` proves the unit equal with and without the fault by
+eqy, outside CI because each proof takes minutes. A row whose fault changes a
+reset value has its own eqy job, ``dv/mutants/<id>.eqy.in``, which leaves the
+changed register and the logic that reads it unmatched, so that their
+partition is proved by k-induction from any state and the cycles in and after
+reset are covered. M042 is proved this way.
+
+M031 changes the reset value of the aligner's agreement count, which shows in
+``FRAME_STATUS`` for one cycle after reset. ``a_count_search`` in
+``elb_frame_status_chk`` checks the count against the state from the first
+edge after reset, so ``stream_sync_faults`` kills it.
 
 Results are in the known issues page and in the README, each with the make
 target that produced it.
