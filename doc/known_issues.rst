@@ -129,10 +129,10 @@ Accepted weaknesses
        reset is a real overflow, and its alarm reaches the system side after
        the reset. The margin of one extra block for the pointer synchronizers
        is a judgement of the testbench.
-   * - three mutant rows are waived, where the limit is two
-     - M031 and M042 change reset values that are overwritten on the first
-       clock and never read before that, which eqy cannot prove because it
-       matches registers by name. M020 is equivalent by reasoning (both
-       versions elaborate to the same netlist), but eqy on the skew corrector
-       was stopped after 20 minutes in its partitioning step. The reasons are
-       in the table.
+   * - two mutant rows are waived, the limit
+     - M042 changes a reset value that is overwritten on the first clock and
+       never read before that. Its own eqy job leaves the changed register
+       unmatched but has not finished on this machine. M020 is equivalent by
+       reasoning (both versions elaborate to the same netlist), but eqy on the
+       skew corrector was stopped after 20 minutes in its partitioning step.
+       The reasons are in the table.
