@@ -184,6 +184,7 @@ module elb_bridge_fv
       .bridge_scrub_clear_corrections(bridge_scrub_clear_corrections),
       .bridge_scrub_clear_recoveries (bridge_scrub_clear_recoveries),
       .lms_bridge_coef_status        ('0),
+      .lms_bridge_coef_gear          ('0),
       .lms_bridge_loop_lock          (loop_lock),
       .mon_bridge_flags              ('0),
       .mon_bridge_stuck_bits         ('0),
