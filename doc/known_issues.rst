@@ -57,10 +57,6 @@ Checks not run
        A block released at the fill level before its last beat is written is
        not reached by any of them, since it needs a write side slower than the
        read side. Resets in mid-traffic are not part of the proofs.
-   * - the estimator's side of a step that meets a bridge write of its word
-     - the store proof shows that the bridge write lands and the step's does
-       not, but that the step engine then ends the slot is tested
-       (``lms_apb_collision``) and not proved.
    * - layout, equivalence and gate-level simulation of this release
      - ``make pnr``, ``make equiv`` and ``make gls`` were not run after the
        estimator, the monitor and the scrubber were added. The figures in the

@@ -264,6 +264,15 @@ target, a missing status file included.
        and writes the snapshot limited to the coefficient's range or the
        reset value
      - complete, k-induction
+   * - ``step``, ``step_cover``
+     - ``elb_lms_step``
+     - with any other writer taking the store port in any cycle, a slot that
+       loses the port to a write of its own word ends: it is neither pending
+       nor offered on the next cycle unless a window close asks for it again.
+       With the ``store`` proof, a bridge write to the coefficient of a step
+       in the same cycle lands and drops that step. The cover run shows such
+       a drop
+     - complete, k-induction
    * - ``fifo``, ``fifo_cover``
      - ``elb_fifo_wr``, ``elb_fifo_rd``, ``elb_fifo_link``,
        ``elb_ptr_sync``, a RAM model
@@ -319,10 +328,7 @@ What the proofs do not reach: a block released at the fill level before its
 last beat is written needs a write side slower than the read side, which the
 one-clock runs cannot show and the ratio runs do not reach in their depth.
 The release rule itself is asserted on every read, and ``a_release_rule`` in
-``elb_fifo_chk`` checks it in simulation. The estimator's own part of a step
-that meets a bridge write (the step ends) is not proved formally. The
-arbiter's part (the bridge write lands and the step's does not) is in
-``store``, and ``lms_apb_collision`` tests the whole.
+``elb_fifo_chk`` checks it in simulation.
 
 Every property also stands as a concurrent assertion in a checker bound into
 the unit, so that the tests check it in the simulator:
@@ -344,6 +350,8 @@ the unit, so that the tests check it in the simulator:
        ``a_recovery_granted`` in ``elb_scrubber_chk``, and
        ``a_rewrite_not_stale`` and ``a_recovery_not_stale`` in
        ``elb_scrub_order_chk``
+   * - ``step``
+     - ``a_lost_slot_ends`` in ``elb_step_drop_chk``
    * - ``fifo``
      - ``a_block_whole``, ``a_block_on_offer``, ``a_block_end`` and
        ``a_beat_kept`` in ``elb_fifo_block_chk``; ``a_ptr_one_bit``,

@@ -19,6 +19,7 @@ rtl/checkers/elb_scrub_order_chk.sv
 rtl/checkers/elb_mailbox_chk.sv
 rtl/checkers/elb_bridge_answer_chk.sv
 rtl/checkers/elb_frame_status_chk.sv
+rtl/checkers/elb_step_drop_chk.sv
 rtl/checkers/elb_control_bind.sv
 rtl/checkers/elb_fifo_bind.sv
 rtl/checkers/elb_frame_align_bind.sv
@@ -30,6 +31,7 @@ rtl/checkers/elb_tmr_bind.sv
 rtl/checkers/elb_fifo_block_bind.sv
 rtl/checkers/elb_bridge_order_bind.sv
 rtl/checkers/elb_frame_status_bind.sv
+rtl/checkers/elb_step_drop_bind.sv
 +incdir+dv/tb
 dv/tb/elb_tb_pkg.sv
 dv/tb/tb_elb_tiadc.sv
