@@ -197,8 +197,7 @@ mutant:
 	  if [ $$status = 1 ]; then echo "$(ID) killed"; \
 	  elif [ $$status = 0 ]; then echo "$(ID) survived"; exit 1; else exit $$status; fi
 
-# A row that no test can kill: eqy proves the unit equal with and without the fault, with the
-# row's own job template (dv/mutants/<id>.eqy.in) where it has one
+# A row that no test can kill: eqy proves the unit equal with and without the fault
 EQUIV_FILES = $(shell grep -v '^//' rtl/elb_tiadc_gos.f) $(MACRO_MODELS)
 
 mutant-equiv:
@@ -206,7 +205,7 @@ mutant-equiv:
 	@sed -e "s|@TOP@|$$(cat $(BUILD)/mutants/$(ID)/equiv.txt)|g" \
 	  -e "s|@GOLD@|$(addprefix $(CURDIR)/,$(EQUIV_FILES))|" \
 	  -e "s|@GATE@|$(addprefix $(abspath $(BUILD)/mutants/$(ID))/,$(EQUIV_FILES))|" \
-	  $(firstword $(wildcard dv/mutants/$(ID).eqy.in) dv/mutants/equiv.eqy.in) > $(BUILD)/mutants/$(ID)/eqy/job.eqy
+	  dv/mutants/equiv.eqy.in > $(BUILD)/mutants/$(ID)/eqy/job.eqy
 	@cd $(BUILD)/mutants/$(ID)/eqy && status=0 && eqy -j $(EQUIV_JOBS) -f job.eqy > eqy.log 2>&1 || status=$$?; \
 	  if [ $$status = 0 ] && grep -q 'DONE (PASS' eqy.log; then echo "$(ID) proved equivalent"; \
 	  else echo "$(ID) not proved equivalent (exit $$status)"; tail -5 eqy.log; exit 1; fi

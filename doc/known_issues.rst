@@ -127,8 +127,10 @@ Accepted weaknesses
        is a judgement of the testbench.
    * - two mutant rows are waived, the limit
      - M042 changes a reset value that is overwritten on the first clock and
-       never read before that. Its own eqy job leaves the changed register
-       unmatched but has not finished on this machine. M020 is equivalent by
+       never read before that. eqy proves partitions from any state, so it
+       cannot show two designs equal that differ only in the cycles after
+       reset: a job that left the changed register and its readers unmatched
+       failed at once on that partition. M020 is equivalent by
        reasoning (both versions elaborate to the same netlist), but eqy on the
        skew corrector was stopped after 20 minutes in its partitioning step.
        The reasons are in the table.

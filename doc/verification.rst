@@ -384,11 +384,7 @@ scrubber and the estimator. The table gives each row's disposition.
 
 A row that no test can kill names ``equiv`` and its unit in the test column,
 and ``make mutant-proofs`` proves the unit equal with and without the fault by
-eqy, outside CI because each proof takes minutes. A row whose fault changes a
-reset value has its own eqy job, ``dv/mutants/<id>.eqy.in``, which leaves the
-changed register and the logic that reads it unmatched, so that their
-partition is proved by k-induction from any state and the cycles in and after
-reset are covered. M042 is proved this way.
+eqy, outside CI because each proof takes minutes.
 
 M031 changes the reset value of the aligner's agreement count, which shows in
 ``FRAME_STATUS`` for one cycle after reset. ``a_count_search`` in

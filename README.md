@@ -117,7 +117,7 @@ because those steps were not run again after the loop units were added.
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
 Verilator from a random initial state (`make test`). Lint and the
 elaboration check are clean for both variants (`make lint`, `make elab`).
-The mutant table holds 43 deliberate one-line faults: 38 are killed by their
+The mutant table holds 43 deliberate one-line faults: 39 are killed by their
 tests (`make mutants`), 2 are proved equivalent by eqy
-(`make mutant-proofs`), and 3 are waived with a reason in the table, one more
-than the limit of two (see the known issues).
+(`make mutant-proofs`), and 2 are waived with a reason in the table (see the
+known issues).
