@@ -318,10 +318,10 @@ clock comes from ``elb_fv_clock``, which toggles on the solver steps whose
 tick input is set, so the clocks keep any ratio and phase. Two steps make one
 edge of a clock, so 36 steps cover at most 18 cycles of either side, which is
 enough for the link handshake and one whole block, and the 20 steps of the
-bridge cover its link handshake only. In all FIFO
-and bridge runs each side leaves reset once, on its own first edge, and the
-three copies of every triplicated register are merged, since they share their
-reset and see no upset there. Resets in mid-traffic are left to the reset
+bridge cover its link handshake only. In all FIFO and bridge runs each side
+leaves reset once, on its own first edge, and the three copies of every
+triplicated register are merged, since they share their reset and see no
+upset there. Resets in mid-traffic are left to the reset
 tests, and upsets to ``tmr_vote`` and the upset tests.
 
 What the proofs do not reach: a block released at the fill level before its
@@ -340,7 +340,9 @@ the unit, so that the tests check it in the simulator:
      - Assertions in simulation
    * - ``tmr_vote``
      - ``a_vote_kept`` in ``elb_tmr_chk``, bound into every ``elb_tmr_reg``
-       and ``elb_tmr_word``
+       and ``elb_tmr_word``. The repair of a register's copies on the next
+       edge has no assertion, because an upset test may hit the same copy on
+       two edges in a row; the upset tests read every register back instead
    * - ``store``
      - ``a_grant_lowest``, ``a_write_valid``, ``a_one_write`` and
        ``a_write_lands`` in ``elb_tmr_store_chk``
