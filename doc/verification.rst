@@ -342,7 +342,7 @@ the unit, so that the tests check it in the simulator:
      - ``a_vote_kept`` in ``elb_tmr_chk``, bound into every ``elb_tmr_reg``
        and ``elb_tmr_word``. The repair of a register's copies on the next
        edge has no assertion, because an upset test may hit the same copy on
-       two edges in a row; the upset tests read every register back instead
+       two edges in a row. The upset tests read every register back instead
    * - ``store``
      - ``a_grant_lowest``, ``a_write_valid``, ``a_one_write`` and
        ``a_write_lands`` in ``elb_tmr_store_chk``
