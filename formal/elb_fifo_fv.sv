@@ -90,6 +90,8 @@ module elb_fifo_fv
     assume (block_len >= BLOCK_LEN_W'(1) && block_len <= BLOCK_LEN_W'(LEN_MAX));
     if (wr_started_q) assume (block_len == block_len_q);
   end
+
+  // A frame start is always a block start
   always_comb assume (!align_frame_start || align_block_start);
 
   // Design under proof
