@@ -20,10 +20,10 @@ module elb_scrub_order_chk
   // that edge is newer, so the request must not be made.
   a_rewrite_not_stale :
   assert property (@(posedge clk) disable iff (!run) $past(run) && scrub_store_valid
-    |-> !$past(store_write_valid && store_write_index == scrub_store_index));
+    |-> !($past(store_write_valid) && $past(store_write_index) == scrub_store_index));
 
   a_recovery_not_stale :
   assert property (@(posedge clk) disable iff (!run) $past(run) && recovery_store_valid
-    |-> !$past(store_write_valid && store_write_index == recovery_store_index));
+    |-> !($past(store_write_valid) && $past(store_write_index) == recovery_store_index));
 
 endmodule
