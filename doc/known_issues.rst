@@ -47,8 +47,16 @@ Checks not run
    * - coverage and formal proofs in CI
      - every unit now runs at the top level, so these CI steps are due.
        ``make coverage`` exists but was not run on this release, and its test
-       plan cover points are not collected. No SymbiYosys proof has been
-       written yet.
+       plan cover points are not collected. ``make formal`` runs the
+       SymbiYosys proofs.
+   * - FIFO and bridge proofs are bounded
+     - the FIFO proof holds for 28 cycles from reset and the bridge proof
+       for 30, with both sides on one clock. With two free clocks the FIFO
+       proof holds for 36 solver steps (one whole block) and the bridge proof
+       for 20 (its link handshake), because each clock edge takes two steps.
+       A block released at the fill level before its last beat is written is
+       not reached by any of them, since it needs a write side slower than the
+       read side. Resets in mid-traffic are not part of the proofs.
    * - layout, equivalence and gate-level simulation of this release
      - ``make pnr``, ``make equiv`` and ``make gls`` were not run after the
        estimator, the monitor and the scrubber were added. The figures in the
@@ -117,10 +125,12 @@ Accepted weaknesses
        reset is a real overflow, and its alarm reaches the system side after
        the reset. The margin of one extra block for the pointer synchronizers
        is a judgement of the testbench.
-   * - three mutant rows are waived, where the limit is two
-     - M031 and M042 change reset values that are overwritten on the first
-       clock and never read before that, which eqy cannot prove because it
-       matches registers by name. M020 is equivalent by reasoning (both
-       versions elaborate to the same netlist), but eqy on the skew corrector
-       was stopped after 20 minutes in its partitioning step. The reasons are
-       in the table.
+   * - two mutant rows are waived, the limit
+     - M042 changes a reset value that is overwritten on the first clock and
+       never read before that. eqy proves partitions from any state, so it
+       cannot show two designs equal that differ only in the cycles after
+       reset: a job that left the changed register and its readers unmatched
+       failed at once on that partition. M020 is equivalent by
+       reasoning (both versions elaborate to the same netlist), but eqy on the
+       skew corrector was stopped after 20 minutes in its partitioning step.
+       The reasons are in the table.
