@@ -293,3 +293,151 @@ done about each.
        register of their own, and the short window is evaluated on edge
        b + 5.
      - ``make synth``
+
+Estimator redesign review
+-------------------------
+
+The first release missed the spur target, with image spurs of -53 dBc against
+-66 dBc. The estimator was redesigned (gears on a dwell schedule, a long
+change block, common centring, skew on magnitude sums), and the change was
+reviewed twice: the plan by one reviewer (ER rows) and then the changed
+specification by another who had no part in it (RR rows). Both had only the
+requirements and the text under review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ER-1
+     - A dwell ladder that still stops at the old tracking exponents (gain
+       2^-15) settles and then wanders 0.09%, about -62 to -64 dBc worst of 8
+       seeds. A dwell of 3 / (k mu) windows leaves the step 3 to 6 times the
+       best.
+     - high
+     - Gear g is held for D · 2^g steps with D per loop type, tracking
+       exponents near 20, defaults from the loop model, which reports the
+       residual at each gear.
+     - ``make loop-model``, ``make spurs``, ``lms_gear_offset``, ``lms_gear_gain``
+   * - ER-2
+     - Even an ideal skew estimator over 2^26 samples leaves 0.026% of the
+       period, about -64.5 dBc. A gain decision on magnitude sums is not the
+       requirements' sign(|y0| - |yk|) vote.
+     - high
+     - The spur target is measured after 2^28 samples. Gain keeps the sign
+       vote, skew uses the mean absolute differences as magnitude sums.
+     - ``make loop-model`` and ``make spurs`` after 2^28 samples,
+       ``lms_dir_skew``
+   * - ER-3
+     - At equilibrium a 64-step block spreads by 8 steps, so a drop bound of
+       16 drops 4.6% of blocks and the ladder rarely completes.
+     - high
+     - A change block of about 1,024 steps with a bound of about 5.5
+       standard deviations. A drop climbs one gear and restarts the dwell,
+       and an APB write of a coefficient returns it to acquisition.
+     - ``lms_drop``, ``lms_apb_restart``, false drops in ``make loop-model``
+   * - ER-4
+     - Stepping g_0 against the summed deviation makes it follow the noise of
+       g_1 to g_3, about 2 dB more image spur. A coefficient dropped to
+       acquisition drags g_0 and so the other two.
+     - medium
+     - Centring moves all four coefficients by one common step, only outside
+       a dead band.
+     - ``lms_centring``, ``lms_converge`` at the worst corners
+   * - ER-5
+     - A clipped lane 0 of the next beat always shortens the boundary gap of
+       sub-converter 3, so s_3 drifts under sparse clipping that the gate lets
+       through.
+     - medium
+     - Skew terms next to over-range samples are dropped, and so are the
+       beats next to an over-range beat for skew.
+     - ``lms_clip_lane0``, ``lms_skew_gate_edge``
+   * - RR-1
+     - The three new configuration words (``DWELL_CFG``, ``CHANGE_CFG``,
+       ``CENTRE_CFG``) were outside the scrubber's walk of words 0 to 32, so
+       two upsets in one of them went unrepaired.
+     - high
+     - They are store words 33 to 35 and the walk covers 0 to 35.
+     - ``upset_loop_words``, the ``scrub`` proof of ``make formal``
+   * - RR-2
+     - With G_0 = 0.90, centring raised g_0 into its clamp and then held it
+       there while the decisions pulled g_1 to g_3 down and centring pushed
+       them back up. No runaway, no lock, 2.7% of gain error.
+     - high
+     - The centring slots of a type write nothing in a window when a
+       coefficient of the set would end at or beyond a bound.
+     - ``lms_centring`` (a window stopped at a bound)
+   * - RR-3
+     - The snapshots of g_0 and s_0 were never written, so a three-way
+       recovery of g_0 restored identity and moved every gain ratio by the
+       centred offset.
+     - medium
+     - The centring slot of sub-converter 0 writes its snapshot when every
+       decision-driven coefficient of the type is locked.
+     - ``lms_centring``, the step checker's reference snapshot assertions
+   * - RR-4
+     - "Every test looks at the state before the step" made a lock block of
+       N_lock steps end on its N_lock-th or its (N_lock + 1)-th step.
+     - medium
+     - Counts are tested after the step's own increment, states before.
+     - ``lms_gear_offset`` counts the steps from lock to each gear at the
+       store probe
+   * - RR-5
+     - A type disabled and re-enabled inside one sequence, or held and
+       released, gave two answers for the slots after it.
+     - medium
+     - The direction of a decision slot is the sign latched at the close,
+       and a slot is idle when its type is disabled or held in its own
+       cycle.
+     - ``lms_hold_disable``, ``lms_dwell_events``
+   * - RR-6
+     - A drop at gear 0 on the step that completes a dwell left the dwell
+       count undefined.
+     - medium
+     - A drop at gear 0 clears the dwell and the change block too.
+     - ``lms_drop``
+   * - RR-7
+     - The re-convergence time, the error that lock implies and the
+       settling time of the spur figure were not stated.
+     - medium
+     - Stated from the loop model in the specification and the design notes.
+     - ``make loop-model``, ``make reconverge``
+   * - RR-8
+     - An APB write of a coefficient during a sequence is still stepped by
+       that coefficient's later slots, with a sign voted on the old value.
+     - low
+     - Not fixed. The result is defined and the loop state is reset, so the
+       next windows correct it. Listed as a known issue.
+     - None
+   * - RR-9
+     - Lowering ``LOOP_TRACK`` under a + gear leaves the gear high, so drops
+       take effect on the step size only after several blocks.
+     - low
+     - Documented. Software disables and re-enables the loop type.
+     - None
+   * - RR-10
+     - In GO the skew fields of the loop words had no stated behaviour.
+     - low
+     - They are stored and checked as in GOS and have no effect.
+     - ``regs_map_scan`` and the register model
+   * - RR-11
+     - A dead band under twice the common step lets the set swing by one
+       step every window.
+     - low
+     - Documented in the register table. The reset value is 2048.
+     - None
+   * - RR-12
+     - Enable 0 with hold 1 matched both the clear and the skip rule.
+     - low
+     - A clear wins over a hold.
+     - ``lms_hold_disable``
+   * - RR-13
+     - A common gain step changes the ratios by up to 12% of a step within
+       the clamps, not 6%.
+     - low
+     - Text corrected.
+     - None
