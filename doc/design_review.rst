@@ -434,7 +434,8 @@ requirements and the text under review.
      - Enable 0 with hold 1 matched both the clear and the skip rule.
      - low
      - A clear wins over a hold.
-     - ``lms_hold_disable``
+     - None yet. No test sets the enable and the hold bit of one type
+       together
    * - RR-13
      - A common gain step changes the ratios by up to 12% of a step within
        the clamps, not 6%.
