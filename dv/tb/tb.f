@@ -13,6 +13,7 @@ rtl/checkers/elb_scrubber_chk.sv
 rtl/checkers/elb_health_mon_chk.sv
 rtl/checkers/elb_lms_vote_chk.sv
 rtl/checkers/elb_lms_step_chk.sv
+rtl/checkers/elb_cover_chk.sv
 rtl/checkers/elb_control_bind.sv
 rtl/checkers/elb_fifo_bind.sv
 rtl/checkers/elb_frame_align_bind.sv
@@ -20,6 +21,7 @@ rtl/checkers/elb_scrubber_bind.sv
 rtl/checkers/elb_health_mon_bind.sv
 rtl/checkers/elb_lms_vote_bind.sv
 rtl/checkers/elb_lms_bind.sv
+rtl/checkers/elb_cover_bind.sv
 +incdir+dv/tb
 dv/tb/elb_tb_pkg.sv
 dv/tb/tb_elb_tiadc.sv
