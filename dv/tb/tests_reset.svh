@@ -466,6 +466,134 @@ task automatic reset_sys_apb(elb_env env);
   stream_tb_finish(env, 1'b0);
 endtask
 
+// Converter register accesses after a converter reset alone, started one system cycle later
+// after each new reset. Until the converter side is back and linked they return pslverr, so the
+// access whose setup phase is the first cycle after the release must fail. The first read that
+// completes normally must return the register model's value, the reset value, although the
+// register held another value before the reset. A write at that delay must land or leave the
+// register unchanged.
+task automatic reset_adc_first_okay(elb_env env, bit long_pulse);
+  localparam int unsigned MAX_DELAY = 48;
+  elb_apb_access_t item;
+  bit [APB_ADDR_W-1:0] addr;
+  bit [31:0] written;
+  bit [31:0] value;
+  bit slverr;
+  int okay_delay;
+  realtime release_time;
+
+  stream_tb_setup(env, 8, 2);
+  okay_delay = -1;
+  for (int delay = 0; delay <= MAX_DELAY && okay_delay < 0; delay++) begin
+    addr = REG_GAIN0 + APB_ADDR_W'(4 * (1 + delay % 3));
+    reset_tb_gain_write(env, addr);
+
+    item = '{default: 0};
+    item.addr = addr;
+    reset_tb_adc_pulse_with_access(env, long_pulse, delay, item, release_time);
+    if (item.aborted || item.timed_out) begin
+      env.fail($sformatf("reset: read 0x%03h %0d cycles after the converter reset never completed",
+                         addr, delay));
+    end else if (!item.slverr) begin
+      okay_delay = delay;
+      if (delay == 0)
+        env.fail("reset: converter read in the first cycle after the converter reset returned OKAY");
+      if (item.rdata !== env.reg_model.read_value(addr))
+        env.fail($sformatf("reset: read 0x%03h %0d cycles after the converter reset: 0x%08h, expected 0x%08h",
+                           addr, delay, item.rdata, env.reg_model.read_value(addr)));
+    end
+    $display("reset: read 0x%03h with its setup phase on sys_clk edge %0d after the release: %s after %0d wait states",
+             addr, delay + 1, item.slverr ? "pslverr" : "okay", item.wait_states);
+    reset_tb_wait_linked(env);
+    env.reg_model.conv_linked();
+
+    // Refused reads changed nothing
+    stream_tb_read(env, addr, value);
+    if (value !== env.reg_model.read_value(addr))
+      env.fail($sformatf("reset: 0x%03h reads 0x%08h once linked, expected 0x%08h", addr, value,
+                         env.reg_model.read_value(addr)));
+  end
+  if (okay_delay < 0)
+    env.fail($sformatf("reset: no converter read completed within %0d cycles of the converter reset",
+                       MAX_DELAY));
+
+  // A write at the same delay lands, or returns pslverr and changes nothing
+  if (okay_delay >= 0) begin
+    addr = REG_GAIN0 + APB_ADDR_W'(4 * 2);
+    reset_tb_gain_write(env, addr);
+    item = '{default: 0};
+    item.write = 1'b1;
+    item.addr = addr;
+    item.wdata = 32'($urandom_range(GAIN_MIN, GAIN_MAX));
+    item.strb = 4'hF;
+    reset_tb_adc_pulse_with_access(env, long_pulse, okay_delay, item, release_time);
+    if (item.aborted || item.timed_out) env.fail("reset: write after the converter reset never completed");
+    else if (!item.slverr) env.reg_model.apply_write(addr, item.wdata, item.strb);
+    $display("reset: write 0x%03h with its setup phase on sys_clk edge %0d after the release: %s",
+             addr, okay_delay + 1, item.slverr ? "pslverr" : "okay");
+    reset_tb_wait_linked(env);
+    env.reg_model.conv_linked();
+    stream_tb_read(env, addr, value);
+    if (value !== env.reg_model.read_value(addr))
+      env.fail($sformatf("reset: 0x%03h reads 0x%08h after the write, expected 0x%08h", addr, value,
+                         env.reg_model.read_value(addr)));
+  end
+  stream_tb_finish(env);
+endtask
+
+// A gain other than its reset value, written and checked while the converter side is linked
+task automatic reset_tb_gain_write(elb_env env, bit [APB_ADDR_W-1:0] addr);
+  bit [31:0] value;
+  bit slverr;
+  value = 32'($urandom_range(GAIN_MIN, GAIN_ONE - 1));
+  env.apb.write(addr, value, slverr);
+  if (slverr) env.fail($sformatf("reset: write of 0x%08h to 0x%03h returned pslverr", value, addr));
+  else env.reg_model.apply_write(addr, value, 4'hF);
+endtask
+
+// A converter reset pulse, one adc_clk cycle or long, released a little after a sys_clk edge.
+// The access's setup phase is sampled on the first edge after the release and `delay` cycles on.
+task automatic reset_tb_adc_pulse_with_access(elb_env env, bit long_pulse, int delay,
+                                              inout elb_apb_access_t item,
+                                              output realtime release_time);
+  env.wait_sys(4);
+  env.clear_of_edges();
+  env.set_adc_reset(1'b1);
+  env.reg_model.reset_conv();
+  env.reg_model.conv_ready = 1'b0;
+  if (long_pulse) env.wait_adc(10 + $urandom_range(30));
+  else #(12.5ns);
+  release_time = 0;
+  fork
+    begin
+      repeat (delay) @(env.apb_vif.cb);
+      env.apb.access(item);
+    end
+    begin
+      @(env.apb_vif.cb);
+      #($urandom_range(1500, 3000) * 1ps);
+      env.clear_of_edges();
+      release_time = $realtime;
+      env.set_adc_reset(1'b0);
+    end
+  join
+  if (item.start_time <= release_time || item.start_time - release_time > 10.5ns + delay * 10.417ns)
+    env.fail($sformatf("reset: setup phase sampled at %0t, not %0d cycles after the release at %0t",
+                       item.start_time, delay, release_time));
+endtask
+
+// Until STATUS shows the converter side ready, polled on system registers only
+task automatic reset_tb_wait_linked(elb_env env);
+  bit [31:0] status;
+  int unsigned polls;
+  polls = 0;
+  do begin
+    stream_tb_read(env, REG_STATUS, status);
+    polls++;
+  end while (!status[STATUS_CONV_READY] && polls < 200);
+  if (!status[STATUS_CONV_READY]) env.fail("reset: converter side never linked after its reset");
+endtask
+
 task automatic reset_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -480,6 +608,8 @@ task automatic reset_run_test(string name, elb_env env, output bit known);
     "reset_sys_long_stalled": reset_sys(env, 1'b1, 1'b1);
     "reset_adc_release_edges": reset_adc_release_edges(env);
     "reset_sys_apb": reset_sys_apb(env);
+    "reset_adc_first_okay": reset_adc_first_okay(env, 1'b0);
+    "reset_adc_first_okay_long": reset_adc_first_okay(env, 1'b1);
     default: known = 1'b0;
   endcase
 endtask
