@@ -65,41 +65,53 @@ $(BUILD)/elab/%.log: FORCE
 	$(ELAB_RUN) --top elb_tiadc_$* -f rtl/elb_tiadc_$*.f > $@ 2>&1 || { cat $@; exit 1; }
 	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
 
-# Tests: the simulator runs the top-level and unit lists, Verilator runs the top-level lists again
-# from a random initial state
+# Tests: the simulator runs the top-level and unit lists, and Verilator runs the top-level lists
+# again from a random initial state. The Verilator build counts lines, branches and cover points
+# (dv/coverage.vlt leaves out the testbench, the macro model and the checkers' lines), and every
+# run writes its own data file, which make coverage reads. The testbench is thus built once per
+# variant. The plain build serves the long runs of dv/perf.mk.
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
   -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
 VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+1000 {plusargs}
 VERILATOR_FAIL_RE = %(Error|Fatal)
+VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt
+VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
 TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
+TOP_BENCH = top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS)))
+TEST_SIM_DIR := $(BUILD)/test/sim
+TEST_VERILATOR_DIR := $(BUILD)/test/verilator
 
-test:
-	@$(RUN_TESTS) run --out $(BUILD)/test/sim $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) \
-	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
+.PHONY: test-sim test-verilator
+
+test: test-sim test-verilator
+	@$(RUN_TESTS) summary $(TEST_SIM_DIR) $(TEST_VERILATOR_DIR)
+
+test-sim:
+	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) --bench $(TOP_BENCH) \
 	  --units $(UNITS) --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
-	@$(RUN_TESTS) run --out $(BUILD)/test/verilator $(TEST_OPTIONS) \
-	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
-	  --build-cmd '$(VERILATOR_BUILD)' --run-cmd '$(VERILATOR_RUN)' --fail-re '$(VERILATOR_FAIL_RE)' || true
-	@$(RUN_TESTS) summary $(BUILD)/test/sim $(BUILD)/test/verilator
 
-# Line and branch coverage of the RTL under Verilator, not in CI yet: every top-level test runs with
-# coverage on (dv/coverage.vlt leaves out the testbench, the macro model and the checkers), the data
-# files are merged and annotated, and dv/coverage_summary.py writes the figures per RTL file.
+test-verilator:
+	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --bench $(TOP_BENCH) \
+	  --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
+	  --fail-re '$(VERILATOR_FAIL_RE)' || true
+
+# Line and branch coverage of the RTL and the cover points of rtl/checkers/elb_cover_chk.sv,
+# from the data of the last Verilator half of make test (run here first if there is none). The
+# data files are merged and annotated, and dv/coverage_summary.py checks the figures against the
+# tool's own summary and fails under COVERAGE_MIN percent or on a cover point never hit.
 COV_DIR := $(BUILD)/coverage
-COVERAGE_BUILD = $(VERILATOR_BUILD) --coverage-line dv/coverage.vlt
-COVERAGE_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/cov-{seed}-$$$$.dat
+COVERAGE_MIN ?= 90
+COVER_CHECKER := rtl/checkers/elb_cover_chk.sv
 
 coverage:
+	@test -f $(TEST_VERILATOR_DIR)/results.tsv || $(MAKE) --no-print-directory test-verilator
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
-	@$(RUN_TESTS) run --out $(COV_DIR)/run $(TEST_OPTIONS) \
-	  --bench top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS))) \
-	  --build-cmd '$(COVERAGE_BUILD)' --run-cmd '$(COVERAGE_RUN)' --fail-re '$(VERILATOR_FAIL_RE)' || true
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/run/*/cov-*.dat
+	verilator_coverage --write $(COV_DIR)/merged.dat $(TEST_VERILATOR_DIR)/*/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotate $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
 	verilator_coverage --report summary $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt
 	python3 dv/coverage_summary.py $(COV_DIR)/merged.dat --rtl rtl/elb_tiadc_gos.f,rtl/elb_tiadc_go.f \
-	  --report $(COV_DIR)/report.txt --run $(COV_DIR)/run --vlt dv/coverage.vlt | tee $(COV_DIR)/summary.txt
-	@$(RUN_TESTS) summary $(COV_DIR)/run
+	  --report $(COV_DIR)/report.txt --run $(TEST_VERILATOR_DIR) --vlt dv/coverage.vlt \
+	  --min $(COVERAGE_MIN) --cover $(COVER_CHECKER) | tee $(COV_DIR)/summary.txt
 
 # Synthesis of each variant with area, cells, slack per clock and the TMR flop count
 synth: $(VARIANTS:%=synth-%)
@@ -223,13 +235,58 @@ mutants mutant-proofs:
 	  END { print killed + 0 " mutants killed, " proved + 0 " proved equivalent, " bad + 0 " not killed"; \
 	  exit bad > 0 || killed + proved == 0 }' $(BUILD)/mutants/summary-$@.txt
 
-# CI runs the checks and fails if any failed
+# CI: lint, elab, both halves of the tests, coverage, mutants and formal. Two chains run side by
+# side: the Verilator builds and runs, then coverage, on one, and the simulator's steps on the
+# other, which use few cores while the builds are compiling. Each step's log goes to build/ci/,
+# and the logs and the wall time of every step are printed at the end. Any failed step fails CI.
+CI_DIR := $(BUILD)/ci
+CI_STEPS := lint elab test-sim test-verilator test coverage mutants formal
+
+define ci_step
+start=$$(date +%s); status=0; \
+$(MAKE) --no-print-directory $(1) > $(CI_DIR)/$(1).log 2>&1 || status=$$?; \
+echo "$(1) $$status $$start $$(date +%s)" > $(CI_DIR)/$(1).time
+endef
+
 ci:
-	@status=0; for target in lint elab mutants test; do $(MAKE) -k --no-print-directory $$target || status=1; done; \
-	  exit $$status
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@begin=$$(date +%s); \
+	{ $(call ci_step,test-verilator); $(call ci_step,coverage); } & \
+	{ $(call ci_step,lint); $(call ci_step,elab); $(call ci_step,test-sim); \
+	  $(call ci_step,mutants); $(call ci_step,formal); } & \
+	wait; \
+	start=$$(date +%s); status=0; \
+	$(RUN_TESTS) summary $(TEST_SIM_DIR) $(TEST_VERILATOR_DIR) > $(CI_DIR)/test.log 2>&1 || status=$$?; \
+	echo "test $$status $$start $$(date +%s)" > $(CI_DIR)/test.time; \
+	for half in test-sim test-verilator; do \
+	  dir=$(BUILD)/test/$${half#test-}; status=0; \
+	  $(RUN_TESTS) summary $$dir > /dev/null 2>&1 || status=$$?; \
+	  read -r name old first last < $(CI_DIR)/$$half.time; echo "$$name $$status $$first $$last" > $(CI_DIR)/$$half.time; \
+	done; \
+	for step in $(CI_STEPS); do \
+	  [ -f $(CI_DIR)/$$step.time ] || echo "$$step 1 0 0" > $(CI_DIR)/$$step.time; \
+	  echo "==== $$step"; cat $(CI_DIR)/$$step.log 2> /dev/null || echo "no log"; \
+	done; \
+	echo; printf '%-16s %-8s %8s\n' step result wall; \
+	for step in $(CI_STEPS); do \
+	  read -r name status first last < $(CI_DIR)/$$step.time; seconds=$$((last - first)); \
+	  if [ "$$status" = 0 ]; then result=passed; else result=FAILED; fi; \
+	  printf '%-16s %-8s %5d:%02d\n' $$step $$result $$((seconds / 60)) $$((seconds % 60)); \
+	done | tee $(CI_DIR)/times.txt; \
+	total=$$(( $$(date +%s) - begin )); \
+	printf '%-16s %-8s %5d:%02d\n' total "" $$((total / 60)) $$((total % 60)) | tee -a $(CI_DIR)/times.txt; \
+	grep -q FAILED $(CI_DIR)/times.txt && exit 1 || exit 0
+
+# The formal target comes from formal/formal.mk. Without that file CI must fail, not pass.
+-include formal/formal.mk
+
+ifeq ($(wildcard formal/formal.mk),)
+formal:
+	@echo "formal: formal/formal.mk is missing, so no proof ran"; exit 1
+endif
 
 tools-check:
-	@for tool in $(SIMULATOR) $(SYNTHESIS) $(LAYOUT) $(EQUIVALENCE) verilator slang python3; do \
+	@for tool in $(SIMULATOR) $(SYNTHESIS) $(LAYOUT) $(EQUIVALENCE) verilator verilator_coverage slang python3; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 	@$(TOOL_VERSIONS); verilator --version; slang --version
 

@@ -107,12 +107,16 @@ def judge(code, log, fail_re):
     return "PASS", ""
 
 
-def command_for(template, bench, test, group_dir):
+def test_tag(index, test):
+    return f"{index:03d}_{test['name']}_s{test['seed']}"
+
+
+def command_for(template, bench, test, group_dir, tag=""):
     return template.format(
         top=bench["top"], files=bench["files"], variant=VARIANTS[test["variant"]],
         seed=test["seed"], plusargs=" ".join(shlex.quote(p) for p in
                                              [f"+TEST={test['name']}"] + test["plusargs"]),
-        build=group_dir)
+        build=group_dir, tag=tag)
 
 
 def do_run(args):
@@ -149,11 +153,12 @@ def do_run(args):
     def run_one(key, index, test):
         group = groups[key]
         group_dir = out / f"{key[0]}-{key[1]}"
-        log = group_dir / f"{index:03d}_{test['name']}_s{test['seed']}.log"
+        tag = test_tag(index, test)
+        log = group_dir / f"{tag}.log"
         if group.get("broken"):
             finish(group["bench"], test, "FAIL", group["broken"], 0.0, log)
             return
-        command = command_for(args.run_cmd, group["bench"], test, group_dir)
+        command = command_for(args.run_cmd, group["bench"], test, group_dir, tag)
         code, seconds = run_shell(command, log, args.timeout)
         verdict, reason = judge(code, log, fail_re)
         finish(group["bench"], test, verdict, reason, seconds, log)
