@@ -77,6 +77,7 @@ VERILATOR_FAIL_RE = %(Error|Fatal)
 VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt
 VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
 TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
+VERILATOR_BUILD_TIMEOUT ?= 3600
 TOP_BENCH = top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS)))
 TEST_SIM_DIR := $(BUILD)/test/sim
 TEST_VERILATOR_DIR := $(BUILD)/test/verilator
@@ -92,7 +93,7 @@ test-sim:
 
 test-verilator:
 	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --bench $(TOP_BENCH) \
-	  --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
+	  --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
 	  --fail-re '$(VERILATOR_FAIL_RE)' || true
 
 # Line and branch coverage of the RTL and the cover points of rtl/checkers/elb_cover_chk.sv,
