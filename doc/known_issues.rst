@@ -44,11 +44,9 @@ Checks not run
 
    * - Check
      - Reason
-   * - coverage and formal proofs in CI
-     - every unit now runs at the top level, so these CI steps are due.
-       ``make coverage`` exists but was not run on this release, and its test
-       plan cover points are not collected. No SymbiYosys proof has been
-       written yet.
+   * - formal proofs in CI
+     - ``make ci`` runs the ``formal`` target of ``formal/formal.mk``. Until
+       that file exists the target fails, and so does CI.
    * - layout, equivalence and gate-level simulation of this release
      - ``make pnr``, ``make equiv`` and ``make gls`` were not run after the
        estimator, the monitor and the scrubber were added. The figures in the
@@ -64,10 +62,6 @@ Checks not run
      - ``make ci`` took 31 minutes on an 8-core machine that was running
        other jobs, against an aim of ten. The two Verilator builds of the
        testbench take most of it.
-   * - APB access in the first cycle after a converter reset that succeeds
-     - every such access in the tests returned PSLVERR, which the
-       specification allows. The branch where it completes normally is not
-       exercised.
 
 Accepted weaknesses
 -------------------

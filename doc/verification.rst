@@ -87,7 +87,8 @@ Tests
 
 The test lists are ``dv/tests/*.list``, one run per line with its variant and
 seed. ``make test`` runs every line in the simulator, starting from X, and again in
-Verilator, starting from a random initial state.
+Verilator, starting from a random initial state, on the build that also
+counts coverage (below).
 
 .. list-table::
    :header-rows: 1
@@ -137,6 +138,13 @@ Verilator, starting from a random initial state.
      - ``reset_adc_release_edges``, ``reset_sys_apb``
      - the first pulse that can anchor after a converter reset, and APB
        accesses during and right after a system reset
+   * - 
+     - ``reset_adc_first_okay``, ``reset_adc_first_okay_long``
+     - a converter register read started one cycle later after each new
+       converter reset, short and long: it returns PSLVERR until the
+       converter side has linked up (always in the first cycle), and the
+       first read that completes returns the register model's reset value.
+       A write at that delay either lands or changes nothing
    * - upsets
      - ``upset_tmr_all``, ``upset_reset_sync``, ``upset_sync_copies``
      - one bit of one copy of every protected register, of each reset
@@ -220,6 +228,119 @@ Verilator, starting from a random initial state.
      - ``make converge`` and ``make spurs`` in Verilator, outside CI: lock
        times on four seeds per variant, and the spur figure after 2^26
        samples (DR-3, DR-4)
+
+Coverage
+--------
+
+The Verilator half of ``make test`` runs on a build that counts lines,
+branches and cover points, and every run writes its own data file. ``make
+coverage`` merges the files of the last ``make test``, so each variant's
+testbench is compiled once for both the tests and the figures. The summary
+script takes the line and branch totals from the data file, checks them
+against the summary that ``verilator_coverage`` prints, and fails on a line of
+either file it cannot parse, on a test that left no data file, and when the
+lines or the branches of the RTL are under 90%. The figures are over both
+variants' runs together, with each variant's figure printed beside them.
+
+The figures cover the RTL alone. The exclusions are listed in
+``dv/coverage.vlt``, each with its reason:
+
+* the testbench, which measures the design and is not part of it
+* the simulation model of the memory macro, which stands in for the
+  foundry's macro
+* the bound checkers, which run in simulation only (their cover points are
+  counted separately, below)
+* the constant functions of the skew corrector and the store, which are
+  evaluated at elaboration only and have no hardware of their own. The
+  summary script fails if an excluded range no longer spans exactly one
+  function.
+
+Cover points
+------------
+
+The cover points of this plan are SVA ``cover property`` statements in
+``rtl/checkers/elb_cover_chk.sv``, bound to ``elb_tiadc``. They watch unit
+ports and a few decode signals of the FIFO, register and store units. For
+the estimator they use only its ports (the loop state of each coefficient,
+the loop lock and the runaway event). ``make coverage`` reads their counts
+from the coverage data, and it fails when a cover point is never hit in
+either variant or when one named in the checker is missing from the data.
+The skew loop's points exist in GOS only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cover points
+     - Event
+   * - estimator, per loop type
+     - ``c_step_acquire``, ``c_step_locked``
+     - an estimator step lands on a coefficient of the type in ACQUIRE, and
+       one in LOCKED
+   * -
+     - ``c_coef_lock``, ``c_coef_lock_loss``, ``c_loop_lock``
+     - a coefficient declares lock, a locked coefficient leaves LOCKED, and
+       the type's loop lock rises
+   * -
+     - ``c_runaway``, ``c_snapshot_restore``
+     - a runaway event, and in its cycle the coefficient written just before
+       equals its snapshot
+   * - health monitor
+     - ``c_gate_dead``, ``c_gate_over_range``, ``c_gate_fs4``
+     - each gate condition rises while the gate is up
+   * -
+     - ``c_holdoff_end``
+     - the gate falls after its hold-off
+   * - scrubber, per word kind
+     - ``c_correct_coef``, ``c_correct_snapshot``, ``c_correct_config``
+     - a scrub rewrite of a two-to-one disagreement lands on a coefficient,
+       a snapshot and a configuration word
+   * -
+     - ``c_recover_coef``, ``c_recover_snapshot``, ``c_recover_config``
+     - a three-way recovery lands on each kind of word
+   * - FIFO and stream
+     - ``c_fifo_full``
+     - the read side sees 64 entries in the FIFO
+   * -
+     - ``c_release_fill``, ``c_release_last_beat``
+     - a block is released at the fill level, and one is released by its
+       last beat below the fill level
+   * -
+     - ``c_block_drop``, ``c_block_resume``
+     - a block is dropped whole, and the next block is admitted after it
+   * - frame aligner
+     - ``c_align_anchor``, ``c_align_confirm``, ``c_align_lock``
+     - search takes a pulse as the anchor, an agreeing pulse in CONFIRM, and
+       lock
+   * -
+     - ``c_align_loss_alarm``, ``c_align_loss_quiet``, ``c_align_moved``,
+       ``c_align_realign``
+     - lock lost with the frame alarm (missing or moved pulse), lost quietly
+       by a ``FRAME_CFG`` write, a moved pulse taking LOCKED back to
+       CONFIRM, and lock regained after a loss
+   * - alarms
+     - ``gen_alarm[i].c_alarm_set``
+     - each of the 11 sticky alarm bits is set
+   * - APB errors
+     - ``c_error_unmapped``, ``c_error_read_only``, ``c_error_range``,
+       ``c_error_conv_reset``
+     - PSLVERR for an unmapped address and for a write to a read-only
+       register, a merged value outside its clamp or range refused by the
+       converter side, and PSLVERR for a converter-side access while the
+       converter domain is in reset or not yet linked
+   * - resets
+     - ``c_adc_reset_in_traffic``, ``c_sys_reset_in_traffic``
+     - ``adc_rst_n`` asserted alone while the stream is active, and
+       ``sys_rst_n`` asserted alone while the aligner is locked
+   * -
+     - ``c_sys_reset_first_cycle``, ``c_adc_reset_first_cycle``
+     - an APB setup phase on the first ``sys_clk`` edge after either reset
+       pin rises
+   * -
+     - ``c_adc_reset_first_conv_error``, ``c_adc_reset_first_conv_okay``
+     - the first converter-side access after a converter reset returns
+       PSLVERR, and one that starts within 32 cycles of the release
+       completes normally
 
 Mutants
 -------

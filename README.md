@@ -66,14 +66,16 @@ The known issues, including the missed spur target, are listed in
 
 ## Use
 
-The test command is `make ci`, which runs `make lint`, `make elab`,
-`make mutants` and `make test`. Outside CI, `make synth` synthesizes both
-variants, `make converge` and `make spurs` run the convergence and spur
-targets at the top level in Verilator, `make loop-model` runs the NumPy loop
-model, `make mutant-proofs` proves the mutant rows that no test can kill
-equivalent, `make pnr` lays the variants out, `make equiv` proves the
-netlists equal to the RTL, `make gls` runs a test on the synthesized netlist,
-and `make coverage` measures line and branch coverage of the RTL.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make
+test`, `make coverage` (line and branch coverage of the RTL and the
+verification plan's cover points, from the Verilator runs of `make test`),
+`make mutants` and `make formal`, and prints the wall time of each step.
+Outside CI, `make synth` synthesizes both variants, `make converge` and `make
+spurs` run the convergence and spur targets at the top level in Verilator,
+`make loop-model` runs the NumPy loop model, `make mutant-proofs` proves the
+mutant rows that no test can kill equivalent, `make pnr` lays the variants
+out, `make equiv` proves the netlists equal to the RTL, and `make gls` runs a
+test on the synthesized netlist.
 `tools/README.rst` names the tool behind each step.
 
 ## Measured results
