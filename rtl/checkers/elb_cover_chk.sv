@@ -66,6 +66,16 @@ module elb_cover_chk
 
   typedef logic [AGREE_W-1:0] agree_t;
 
+  logic         [     SUBADCS-1:0] offset_locked;
+  logic         [     SUBADCS-1:0] gain_locked;
+  logic         [     SUBADCS-1:0] skew_locked;
+  logic         [     SUBADCS-1:0] offset_locked_q;
+  logic         [     SUBADCS-1:0] gain_locked_q;
+  logic         [     SUBADCS-1:0] skew_locked_q;
+  logic         [     SUBADCS-1:0] offset_stepped;
+  logic         [     SUBADCS-1:0] gain_stepped;
+  logic         [     SUBADCS-1:0] skew_stepped;
+
   logic                            adc_run;
   logic                            sys_run;
   logic                            apb_done;
@@ -152,38 +162,64 @@ module elb_cover_chk
     end
   end
 
-  // Estimator, per loop type
-  for (genvar loop = 0; loop < LOOP_TYPES; loop++) begin : gen_loop
-    if (VARIANT == VARIANT_GOS || loop != LOOP_SKEW) begin : gen_present
-      localparam int unsigned FIRST_COEF = (loop == LOOP_OFFSET) ? COEF_OFFSET0
-                                         : (loop == LOOP_GAIN) ? COEF_GAIN0 : COEF_SKEW0;
-      localparam int unsigned FIRST_WORD = (loop == LOOP_OFFSET) ? WORD_OFFSET
-                                         : (loop == LOOP_GAIN) ? WORD_GAIN : WORD_SKEW;
-
-      logic [SUBADCS-1:0] locked;
-      logic [SUBADCS-1:0] stepped;
-      logic               step_acquire;
-      logic               step_locked;
-
-      for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_sub
-        assign locked[sub]  = lms_coef_status[FIRST_COEF+sub].locked;
-        assign stepped[sub] = lms_landed && lms_index == STORE_ADDR_W'(FIRST_WORD + sub);
-      end
-
-      assign step_acquire = |(stepped & ~locked);
-      assign step_locked  = |(stepped & locked);
-
-      c_step_acquire :
-      cover property (@(posedge adc_clk) disable iff (!adc_run) step_acquire);
-      c_step_locked :
-      cover property (@(posedge adc_clk) disable iff (!adc_run) step_locked);
-      c_coef_lock :
-      cover property (@(posedge adc_clk) disable iff (!adc_run) |(locked & ~$past(locked)));
-      c_coef_lock_loss :
-      cover property (@(posedge adc_clk) disable iff (!adc_run) |(~locked & $past(locked)));
-      c_loop_lock :
-      cover property (@(posedge adc_clk) disable iff (!adc_run) $rose(lms_loop_lock[loop]));
+  // Estimator, per loop type. The covers are written out per type, because Verilator merges
+  // the points of a generate loop's iterations into one.
+  always_comb begin
+    for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
+      offset_locked[sub]  = lms_coef_status[COEF_OFFSET0+sub].locked;
+      gain_locked[sub]    = lms_coef_status[COEF_GAIN0+sub].locked;
+      skew_locked[sub]    = lms_coef_status[COEF_SKEW0+sub].locked;
+      offset_stepped[sub] = lms_landed && lms_index == STORE_ADDR_W'(WORD_OFFSET + sub);
+      gain_stepped[sub]   = lms_landed && lms_index == STORE_ADDR_W'(WORD_GAIN + sub);
+      skew_stepped[sub]   = lms_landed && lms_index == STORE_ADDR_W'(WORD_SKEW + sub);
     end
+  end
+
+  always_ff @(posedge adc_clk or negedge adc_run) begin
+    if (!adc_run) begin
+      offset_locked_q <= '0;
+      gain_locked_q   <= '0;
+      skew_locked_q   <= '0;
+    end else begin
+      offset_locked_q <= offset_locked;
+      gain_locked_q   <= gain_locked;
+      skew_locked_q   <= skew_locked;
+    end
+  end
+
+  c_offset_step_acquire :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(offset_stepped & ~offset_locked));
+  c_offset_step_locked :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(offset_stepped & offset_locked));
+  c_offset_lock :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(offset_locked & ~offset_locked_q));
+  c_offset_lock_loss :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(~offset_locked & offset_locked_q));
+  c_offset_loop_lock :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) $rose(lms_loop_lock[LOOP_OFFSET]));
+
+  c_gain_step_acquire :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(gain_stepped & ~gain_locked));
+  c_gain_step_locked :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(gain_stepped & gain_locked));
+  c_gain_lock :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(gain_locked & ~gain_locked_q));
+  c_gain_lock_loss :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) |(~gain_locked & gain_locked_q));
+  c_gain_loop_lock :
+  cover property (@(posedge adc_clk) disable iff (!adc_run) $rose(lms_loop_lock[LOOP_GAIN]));
+
+  if (VARIANT == VARIANT_GOS) begin : gen_skew
+    c_skew_step_acquire :
+    cover property (@(posedge adc_clk) disable iff (!adc_run) |(skew_stepped & ~skew_locked));
+    c_skew_step_locked :
+    cover property (@(posedge adc_clk) disable iff (!adc_run) |(skew_stepped & skew_locked));
+    c_skew_lock :
+    cover property (@(posedge adc_clk) disable iff (!adc_run) |(skew_locked & ~skew_locked_q));
+    c_skew_lock_loss :
+    cover property (@(posedge adc_clk) disable iff (!adc_run) |(~skew_locked & skew_locked_q));
+    c_skew_loop_lock :
+    cover property (@(posedge adc_clk) disable iff (!adc_run) $rose(lms_loop_lock[LOOP_SKEW]));
   end
 
   // Runaway, and the coefficient written just before it equal to its snapshot
@@ -272,10 +308,28 @@ module elb_cover_chk
       frame_lost_q && frame_state == FRAME_LOCKED && frame_state_q == FRAME_CONFIRM);
 
   // Sticky alarm bits
-  for (genvar alarm = 0; alarm < ALARMS; alarm++) begin : gen_alarm
-    c_alarm_set :
-    cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[alarm]);
-  end
+  c_alarm_overflow :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_OVERFLOW]);
+  c_alarm_underflow :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_UNDERFLOW]);
+  c_alarm_frame :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_FRAME]);
+  c_alarm_over_range :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_OVER_RANGE]);
+  c_alarm_dead :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_DEAD]);
+  c_alarm_ovr_rate :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_OVR_RATE]);
+  c_alarm_fs4 :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_FS4]);
+  c_alarm_stuck :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_STUCK]);
+  c_alarm_missing :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_MISSING]);
+  c_alarm_runaway :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_RUNAWAY]);
+  c_alarm_tmr :
+  cover property (@(posedge sys_clk) disable iff (!sys_run) regs_alarm_set[ALARM_TMR]);
 
   // APB error kinds
   c_error_unmapped :
