@@ -111,7 +111,7 @@ coverage:
 	verilator_coverage --annotate $(COV_DIR)/annotate $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
 	verilator_coverage --report summary $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt
 	python3 dv/coverage_summary.py $(COV_DIR)/merged.dat --rtl rtl/elb_tiadc_gos.f,rtl/elb_tiadc_go.f \
-	  --report $(COV_DIR)/report.txt --run $(TEST_VERILATOR_DIR) --vlt dv/coverage.vlt \
+	  --report $(COV_DIR)/report.txt --run $(TEST_VERILATOR_DIR) \
 	  --min $(COVERAGE_MIN) --cover $(COVER_CHECKER) | tee $(COV_DIR)/summary.txt
 
 # Synthesis of each variant with area, cells, slack per clock and the TMR flop count

@@ -3,7 +3,7 @@
 coverage data file. The RTL is the set of files in the given file lists. Fails if a test left no
 data file, if a point lies outside the RTL (an exclusion is missing), if a line of the data file
 or of verilator_coverage's summary cannot be parsed, if the totals differ from that summary, if a
-line range excluded in the .vlt file no longer spans exactly one function, if the line or branch
+constant function left out below is missing or called at run time, if the line or branch
 figure is under the minimum, or if a cover point of the checker is missing or never hit."""
 import argparse
 import re
@@ -12,7 +12,19 @@ from pathlib import Path
 
 TYPES = ("line", "branch")
 VARIANTS = ("gos", "go")
-REPORT_LINE = re.compile(r"\s*(\w+)\s*:\s*[\d.]+% \((\d+)/(\d+)\)")
+REPORT_LINE = re.compile(r"\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)")
+
+# Functions that are called only to set localparams, so they run at elaboration and never in
+# simulation, and have no hardware of their own. Their points are left out. The script fails if
+# one is missing or is called anywhere but in a localparam, in the condition of a named generate
+# block or in another function listed here.
+CONSTANT_FUNCTIONS = {
+    "rtl/elb_skew_corr.sv": ["count_digits", "term_position", "digit_sign", "digit_shift",
+                             "tree_constant", "level_terms", "level_base", "tree_levels"],
+    "rtl/elb_tmr_store.sv": ["mask_width", "signed_word", "pack_bits"],
+    "rtl/elb_lms_vote.sv": ["decision_type"],
+    "rtl/elb_lms_step.sv": ["bound_table", "index_table"],
+}
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(?:cover\s+property)?\s*$")
 
 
@@ -64,19 +76,31 @@ def rtl_files(lists):
     return files
 
 
-def check_ranges(vlt):
-    errors = []
-    for raw in Path(vlt).read_text().splitlines():
-        match = re.match(r'\s*coverage_off\s+-file\s+"\*?([^"]+)"\s+-lines\s+(\d+)-(\d+)', raw)
-        if not match:
-            continue
-        first, last = int(match.group(2)), int(match.group(3))
-        body = Path(match.group(1)).read_text().splitlines()[first - 1:last]
-        if (len(body) != last - first + 1 or not re.match(r"\s*function\b", body[0])
-                or not re.match(r"\s*endfunction\b", body[-1])
-                or sum(1 for line in body if re.search(r"\bendfunction\b", line)) != 1):
-            errors.append(f"{vlt}: {match.group(1)} lines {first}-{last} are not one whole function")
-    return errors
+def constant_spans(errors):
+    spans = {}
+    for path, names in CONSTANT_FUNCTIONS.items():
+        lines = Path(path).read_text().splitlines()
+        found = {}
+        for number, text in enumerate(lines, 1):
+            match = re.match(r"\s*function\s+automatic\b.*?\b(\w+)\s*\(", text)
+            if match and match.group(1) in names:
+                last = next((n for n in range(number, len(lines) + 1)
+                             if re.match(r"\s*endfunction\b", lines[n - 1])), None)
+                found[match.group(1)] = (number, last or number)
+        for name in names:
+            if name not in found:
+                errors.append(f"{path}: excluded constant function {name} not found")
+        for number, text in enumerate(lines, 1):
+            for name in re.findall(r"\b(\w+)\s*\(", text):
+                if name not in found or re.match(r"\s*function\b", text):
+                    continue
+                inside = any(first <= number <= last for first, last in found.values())
+                generate = re.search(r"\bbegin\s*:", text)
+                if not inside and "localparam" not in text and not generate:
+                    errors.append(f"{path}:{number}: {name} is called at run time, so its "
+                                  "coverage exclusion no longer holds")
+        spans[path] = list(found.values())
+    return spans
 
 
 def pct(hit, total):
@@ -106,7 +130,7 @@ def cover_section(points, checker, errors):
             errors.append(f"cover point {p.get('h')} belongs to no variant")
             continue
         per_variant[variant] = (per_variant[variant] or 0) + p["count"]
-    seen = {name.rsplit(".", 1)[-1] for name in counts}
+    seen = {re.split(r"\.|__DOT__", name)[-1] for name in counts}
     for label in labels:
         if label not in seen:
             errors.append(f"cover point {label} of {checker} is not in the coverage data")
@@ -131,13 +155,13 @@ def main():
     parser.add_argument("--rtl", required=True, help="comma-separated RTL file lists")
     parser.add_argument("--report", required=True, help="verilator_coverage --report summary output")
     parser.add_argument("--run", required=True, help="test run folder with results.tsv and */*.dat")
-    parser.add_argument("--vlt", required=True, help="the coverage exclusions")
     parser.add_argument("--min", type=float, required=True, help="minimum line and branch percent")
     parser.add_argument("--cover", required=True, help="the cover point checker")
     parser.add_argument("--worst", type=int, default=10)
     parser.add_argument("--lines", type=int, default=6)
     args = parser.parse_args()
-    errors = check_ranges(args.vlt)
+    errors = []
+    spans = constant_spans(errors)
 
     tests = len(Path(args.run, "results.tsv").read_text().splitlines()) - 1
     data = len(list(Path(args.run).glob("*/*.dat")))
@@ -146,8 +170,10 @@ def main():
 
     files = rtl_files(args.rtl)
     all_points = read_points(args.merged)
-    points = [p for p in all_points if p.get("t") in TYPES]
+    raw_points = [p for p in all_points if p.get("t") in TYPES]
     user_points = [p for p in all_points if p.get("t") == "user"]
+    points = [p for p in raw_points
+              if not any(first <= int(p["l"]) <= last for first, last in spans.get(p["f"], []))]
     outside = sorted({p["f"] for p in points if p["f"] not in files})
     if outside:
         errors.append("coverage points outside the RTL (exclusion missing): " + ", ".join(outside))
@@ -173,14 +199,15 @@ def main():
 
     report = read_report(args.report, errors)
     for t in TYPES + ("user",):
-        mine = total[t] if t in TYPES else [sum(1 for p in user_points if p["count"] > 0),
-                                            len(user_points)]
+        kind = [p for p in (raw_points if t in TYPES else user_points) if p["t"] == t]
+        mine = [sum(1 for p in kind if p["count"] > 0), len(kind)]
         if t not in report:
             errors.append(f"no {t} figure in {args.report}")
         elif report[t] != mine:
             errors.append(f"{t} total {mine} differs from verilator_coverage's {report[t]}")
 
-    print(f"RTL coverage from {tests} tests, {len(points)} points")
+    print(f"RTL coverage from {tests} tests, {len(points)} points "
+          f"({len(raw_points) - len(points)} in constant functions left out)")
     print(f"  whole RTL   line {pct(*total['line'])}   branch {pct(*total['branch'])}")
     for v in VARIANTS:
         print(f"  {v:11} line {pct(*by_variant[v]['line'])}   branch {pct(*by_variant[v]['branch'])}")
