@@ -16,12 +16,13 @@ REPORT_LINE = re.compile(r"\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)")
 
 # Functions that are called only to set localparams, so they run at elaboration and never in
 # simulation, and have no hardware of their own. Their points are left out. The script fails if
-# one is missing or is called anywhere but in a localparam, in the condition of a named generate
-# block or in another function listed here.
+# one is missing or is called anywhere but in a localparam, a genvar loop, the condition of a
+# named generate block or another function listed here.
 CONSTANT_FUNCTIONS = {
     "rtl/elb_skew_corr.sv": ["count_digits", "term_position", "digit_sign", "digit_shift",
                              "tree_constant", "level_terms", "level_base", "tree_levels"],
-    "rtl/elb_tmr_store.sv": ["mask_width", "signed_word", "pack_bits"],
+    "rtl/elb_tmr_store.sv": ["mask_width", "signed_word", "pack_bits", "next_present",
+                             "next_absent"],
     "rtl/elb_lms_vote.sv": ["decision_type"],
     "rtl/elb_lms_step.sv": ["bound_table", "index_table"],
 }
@@ -95,7 +96,7 @@ def constant_spans(errors):
                 if name not in found or re.match(r"\s*function\b", text):
                     continue
                 inside = any(first <= number <= last for first, last in found.values())
-                generate = re.search(r"\bbegin\s*:", text)
+                generate = re.search(r"\bbegin\s*:|\bgenvar\b", text)
                 if not inside and "localparam" not in text and not generate:
                     errors.append(f"{path}:{number}: {name} is called at run time, so its "
                                   "coverage exclusion no longer holds")
