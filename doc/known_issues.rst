@@ -59,9 +59,30 @@ Checks not run
        seed, so it runs two GOS seeds. The GO figure is not reported, because
        GO does not correct the skew that the test converter applies.
    * - CI time
-     - ``make ci`` took 31 minutes on an 8-core machine that was running
-       other jobs, against an aim of ten. The two Verilator builds of the
-       testbench take most of it.
+     - a whole ``make ci`` has not been timed yet. On an 8-core machine
+       shared with other jobs (load 40 to 75) the steps took: lint 45 to 66
+       s, elab 2 s, the simulator half of the tests 14 minutes (3 jobs),
+       mutants 11 minutes (38 rows, 2 jobs), and one Verilator build of the
+       testbench with coverage 12 minutes per variant (4 jobs, with the C++
+       compiled at -O0). At the default -Os with 2 jobs a build had not
+       finished after 20 minutes. In CI the two builds run beside the
+       simulator's steps.
+   * - coverage over the whole test list
+     - the coverage figures in the README come from a Verilator run of the
+       test lists on a build whose C++ was compiled at -O0, in which the 14
+       ``robust_*`` runs were stopped because at -O0 they run about 20 times
+       slower than in the simulator. The other 180 runs left data. The cover
+       points of the loop types and of the alarm bits were counted on a GOS
+       build of the current checker over 20 tests (the estimator, monitor,
+       alarm, scrubber and stream tests that reach them), the other cover
+       points over the whole run.
+   * - cover points ``c_offset_lock_loss`` and ``c_gain_lock_loss``
+     - never hit, so ``make coverage`` fails. No test in the lists writes a
+       locked offset or gain coefficient or keeps the loops locked long
+       enough for a drop block, and only one skew coefficient lost lock
+       (``lms_converge``, GOS). The estimator's tests are being rebuilt for
+       its new lock rules, and a test that loses lock on every loop type
+       belongs there.
 
 Accepted weaknesses
 -------------------

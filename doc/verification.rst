@@ -250,16 +250,21 @@ The figures cover the RTL alone. The exclusions are listed in
   foundry's macro
 * the bound checkers, which run in simulation only (their cover points are
   counted separately, below)
-* the constant functions of the skew corrector and the store, which are
-  evaluated at elaboration only and have no hardware of their own. The
-  summary script fails if an excluded range no longer spans exactly one
-  function.
+* Verilator's own standard package, which the testbench's mailboxes and
+  processes use
+* the constant functions of the skew corrector, the store, the vote and the
+  step engine, which are called only to set localparams, so they run at
+  elaboration and have no hardware of their own. They are listed by name in
+  ``dv/coverage_summary.py``, which fails if one is missing or is called
+  anywhere else.
 
 Cover points
 ------------
 
 The cover points of this plan are SVA ``cover property`` statements in
-``rtl/checkers/elb_cover_chk.sv``, bound to ``elb_tiadc``. They watch unit
+``rtl/checkers/elb_cover_chk.sv``, bound to ``elb_tiadc``. They are written
+out one by one, because Verilator merges the points of a generate loop's
+iterations into one. They watch unit
 ports and a few decode signals of the FIFO, register and store units. For
 the estimator they use only its ports (the loop state of each coefficient,
 the loop lock and the runaway event). ``make coverage`` reads their counts
@@ -274,11 +279,13 @@ The skew loop's points exist in GOS only.
      - Cover points
      - Event
    * - estimator, per loop type
-     - ``c_step_acquire``, ``c_step_locked``
+     - ``c_offset_step_acquire``, ``c_offset_step_locked``, and the same for
+       ``gain`` and ``skew``
      - an estimator step lands on a coefficient of the type in ACQUIRE, and
        one in LOCKED
    * -
-     - ``c_coef_lock``, ``c_coef_lock_loss``, ``c_loop_lock``
+     - ``c_offset_lock``, ``c_offset_lock_loss``, ``c_offset_loop_lock``, and
+       the same for ``gain`` and ``skew``
      - a coefficient declares lock, a locked coefficient leaves LOCKED, and
        the type's loop lock rises
    * -
@@ -319,8 +326,11 @@ The skew loop's points exist in GOS only.
        by a ``FRAME_CFG`` write, a moved pulse taking LOCKED back to
        CONFIRM, and lock regained after a loss
    * - alarms
-     - ``gen_alarm[i].c_alarm_set``
-     - each of the 11 sticky alarm bits is set
+     - ``c_alarm_overflow``, ``c_alarm_underflow``, ``c_alarm_frame``,
+       ``c_alarm_over_range``, ``c_alarm_dead``, ``c_alarm_ovr_rate``,
+       ``c_alarm_fs4``, ``c_alarm_stuck``, ``c_alarm_missing``,
+       ``c_alarm_runaway``, ``c_alarm_tmr``
+     - each sticky alarm bit is set
    * - APB errors
      - ``c_error_unmapped``, ``c_error_read_only``, ``c_error_range``,
        ``c_error_conv_reset``

@@ -94,6 +94,8 @@ test on the synthesized netlist.
 | Cells after synthesis | 177,697 | 66,081 | `make synth` |
 | Area after synthesis, with the eight SRAM macros | 2.78 mm² | 1.40 mm² | `make synth` |
 | Triplicated registers kept as three copies | 224 (5,811 flops) | 201 (4,737 flops) | `make synth` |
+| Line and branch coverage of the RTL in Verilator (limit 90%), 180 of 194 test runs (see known issues) | line 95.4%, branch 96.2% | line 93.8%, branch 95.9% | `make coverage` |
+| Cover points of the verification plan hit (loss of lock of the offset and gain loops missed) | 58 of 60 | 34 of 34 counted (the 21 loop-type and alarm points were counted on GOS only) | `make coverage` |
 
 Robustness, each case for 2^20 samples with the loops running from a
 converged set (`make test`, tests `robust_*`): the most estimator steps of any
