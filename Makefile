@@ -78,6 +78,8 @@ VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/cov
 VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
 TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
 VERILATOR_BUILD_TIMEOUT ?= 3600
+# The long robust runs take several times longer in Verilator than in the simulator
+VERILATOR_TEST_TIMEOUT ?= 900
 TOP_BENCH = top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS)))
 TEST_SIM_DIR := $(BUILD)/test/sim
 TEST_VERILATOR_DIR := $(BUILD)/test/verilator
@@ -92,8 +94,8 @@ test-sim:
 	  --units $(UNITS) --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
 
 test-verilator:
-	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --bench $(TOP_BENCH) \
-	  --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
+	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --timeout $(VERILATOR_TEST_TIMEOUT) \
+	  --bench $(TOP_BENCH) --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
 	  --fail-re '$(VERILATOR_FAIL_RE)' || true
 
 # Line and branch coverage of the RTL and the cover points of rtl/checkers/elb_cover_chk.sv,
