@@ -13,5 +13,6 @@ coverage_off -file "*dv/sim_models/*"
 // properties are still counted, as user points.
 coverage_off -file "*rtl/checkers/*"
 
-// Verilator's own standard package, which the testbench's mailboxes and processes use.
+// The standard package that comes with Verilator, used by the testbench's mailboxes and
+// processes.
 coverage_off -file "*verilated_std.sv"
