@@ -20,6 +20,7 @@ rtl/checkers/elb_mailbox_chk.sv
 rtl/checkers/elb_bridge_answer_chk.sv
 rtl/checkers/elb_frame_status_chk.sv
 rtl/checkers/elb_step_drop_chk.sv
+rtl/checkers/elb_cover_chk.sv
 rtl/checkers/elb_control_bind.sv
 rtl/checkers/elb_fifo_bind.sv
 rtl/checkers/elb_frame_align_bind.sv
@@ -32,6 +33,7 @@ rtl/checkers/elb_fifo_block_bind.sv
 rtl/checkers/elb_bridge_order_bind.sv
 rtl/checkers/elb_frame_status_bind.sv
 rtl/checkers/elb_step_drop_bind.sv
+rtl/checkers/elb_cover_bind.sv
 +incdir+dv/tb
 dv/tb/elb_tb_pkg.sv
 dv/tb/tb_elb_tiadc.sv

@@ -66,14 +66,16 @@ The known issues, including the missed spur target, are listed in
 
 ## Use
 
-The test command is `make ci`, which runs `make lint`, `make elab`,
-`make mutants` and `make test`. Outside CI, `make synth` synthesizes both
-variants, `make converge` and `make spurs` run the convergence and spur
-targets at the top level in Verilator, `make loop-model` runs the NumPy loop
-model, `make mutant-proofs` proves the mutant rows that no test can kill
-equivalent, `make pnr` lays the variants out, `make equiv` proves the
-netlists equal to the RTL, `make gls` runs a test on the synthesized netlist,
-and `make coverage` measures line and branch coverage of the RTL.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make
+test`, `make coverage` (line and branch coverage of the RTL and the
+verification plan's cover points, from the Verilator runs of `make test`),
+`make mutants` and `make formal`, and prints the wall time of each step.
+Outside CI, `make synth` synthesizes both variants, `make converge` and `make
+spurs` run the convergence and spur targets at the top level in Verilator,
+`make loop-model` runs the NumPy loop model, `make mutant-proofs` proves the
+mutant rows that no test can kill equivalent, `make pnr` lays the variants
+out, `make equiv` proves the netlists equal to the RTL, and `make gls` runs a
+test on the synthesized netlist.
 `tools/README.rst` names the tool behind each step.
 
 ## Measured results
@@ -92,6 +94,8 @@ and `make coverage` measures line and branch coverage of the RTL.
 | Cells after synthesis | 177,697 | 66,081 | `make synth` |
 | Area after synthesis, with the eight SRAM macros | 2.78 mm² | 1.40 mm² | `make synth` |
 | Triplicated registers kept as three copies | 224 (5,811 flops) | 201 (4,737 flops) | `make synth` |
+| Line and branch coverage of the RTL in Verilator (limit 90%), 180 of 194 test runs (see known issues) | line 95.4%, branch 96.2% | line 93.8%, branch 95.9% | `make coverage` |
+| Cover points of the verification plan hit (loss of lock of the offset and gain loops missed) | 58 of 60 | 34 of 34 counted (the 21 loop-type and alarm points were counted on GOS only) | `make coverage` |
 
 Robustness, each case for 2^20 samples with the loops running from a
 converged set (`make test`, tests `robust_*`): the most estimator steps of any
