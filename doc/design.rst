@@ -60,17 +60,21 @@ Each stage is a register, and the stage number is part of the signal names
      - beat held until the next beat's v exists
      - saturation to 12.4, output of the datapath
    * - 6
-     - pair differences and the first four carry-save levels of the
-       differentiator, registered as eight partial terms
+     - pair differences of the differentiator
      - FIFO admission register
    * - 7
-     - remaining carry-save levels, one carry-propagate add, rounding to d
+     - carry-save tree of the differentiator, registered as a sum and a
+       carry word
      - RAM write
-   * - 8, 9
-     - skew product in two halves, then its rounding
+   * - 8
+     - carry-propagate add, rounding to d
+     - 
+   * - 9
+     - skew product in two halves
      - 
    * - 10
-     - add, saturate, output of the datapath
+     - product, rounding constant and v in one sum, saturate, output of the
+       datapath
      - 
    * - 11, 12
      - FIFO admission register, RAM write
@@ -86,8 +90,12 @@ the one that travelled with it.
 The differentiator taps are sums of at most three signed powers of two, so the
 tree is built from shifted copies of the pair differences. A negative digit
 enters inverted, and all the +1 corrections and the rounding constant are
-folded into one constant term. Splitting the tree at its fourth level
-balances stages 6 and 7, which was needed to meet the slow corner.
+folded into one constant term. The pair subtraction, the tree and the
+final add each get a stage of their own, which leaves every stage of the
+differentiator well inside the slow corner. The stage saved at the end comes
+from adding v into the product sum before the shift: v sits above the 16
+dropped bits, so sat16(v + ((s·d + 2^15) >>> 16)) equals
+sat16((s·d + 2^15 + v·2^16) >>> 16).
 
 Protected state
 ---------------

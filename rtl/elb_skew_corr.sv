@@ -3,10 +3,10 @@
 // Every sample j gets y = v + s_k d, where d is the derivative from the constant
 // three-digit table in elb_diff_pkg. The lanes at either end of a beat need samples of
 // the previous and the next beat, so we hold one beat back and read the window from the
-// incoming beat, the held beat and the one before it. The pair differences and the
-// first levels of a carry-save tree fill stage 6, the remaining levels and one
-// carry-propagate adder stage 7, and the skew product, its rounding and the saturation
-// take three more stages.
+// incoming beat, the held beat and the one before it. The pair differences fill stage 6,
+// the carry-save tree stage 7 and its carry-propagate add stage 8. The skew product
+// takes stage 9, and stage 10 adds the product, its rounding constant and the sample in
+// one sum before saturating, which is exact because v sits above the dropped bits.
 module elb_skew_corr
   import elb_pkg::*;
   import elb_diff_pkg::*;
@@ -29,17 +29,17 @@ module elb_skew_corr
   localparam int unsigned PART_LO_W = SKEW_DP_W + DERIV_LO_W + 1;
   localparam int unsigned PART_HI_W = SKEW_DP_W + DERIV_HI_W;
   localparam int unsigned CORR_SHIFT = SKEW_DP_FRAC;
+  localparam int unsigned Y_FULL_W = SKEW_SUM_W + CORR_SHIFT;
 
   typedef logic signed [DIFF_PAIR_W-1:0] pair_t;
   typedef logic signed [DIFF_SUM_W-1:0] deriv_sum_t;
   typedef logic signed [DIFF_OUT_W-1:0] deriv_t;
   typedef logic signed [PART_LO_W-1:0] part_lo_t;
   typedef logic signed [PART_HI_W-1:0] part_hi_t;
-  typedef logic signed [SKEW_PROD_W-1:0] skew_prod_t;
-  typedef logic signed [SKEW_CORR_W-1:0] corr_t;
   typedef logic signed [SKEW_SUM_W-1:0] y_sum_t;
+  typedef logic signed [Y_FULL_W-1:0] y_full_t;
 
-  localparam skew_prod_t CORR_ROUND = skew_prod_t'(1) <<< (CORR_SHIFT - 1);
+  localparam y_full_t CORR_ROUND = y_full_t'(1) <<< (CORR_SHIFT - 1);
 
   // Nonzero digits of the table
   function automatic int unsigned count_digits();
@@ -144,13 +144,6 @@ module elb_skew_corr
   localparam int unsigned LEVELS = tree_levels();
   localparam int unsigned NODES = level_base(LEVELS) + 2;
 
-
-  // Tree levels ahead of the stage-6 register. Four levels balance the pair subtraction
-  // against the final adder of stage 7 at the slow corner.
-  localparam int unsigned CUT_LEVEL = 4;
-  localparam int unsigned CUT_BASE = level_base(CUT_LEVEL);
-  localparam int unsigned CUT_TERMS = level_terms(CUT_LEVEL);
-
   v_sample_t   [LANES-1:0] v_s5;
   v_sample_t   [LANES-1:0] v_s6;
   v_sample_t   [LANES-1:0] v_s7;
@@ -169,13 +162,14 @@ module elb_skew_corr
   coef_set_t               coef_s9;
   coef_set_t               coef_s10;
   v_sample_t               window    [WINDOW];
-  deriv_sum_t              cut_d     [ LANES] [CUT_TERMS];
-  deriv_sum_t              cut_s6    [ LANES] [CUT_TERMS];
+  pair_t                   pair_d    [ LANES] [TAPS];
+  pair_t                   pair_s6   [ LANES] [TAPS];
+  deriv_sum_t              tree_d    [ LANES] [   2];
+  deriv_sum_t              tree_s7   [ LANES] [   2];
   deriv_t                  deriv_d   [ LANES];
-  deriv_t                  deriv_s7  [ LANES];
-  part_lo_t                part_lo_s8[ LANES];
-  part_hi_t                part_hi_s8[ LANES];
-  corr_t                   corr_s9   [ LANES];
+  deriv_t                  deriv_s8  [ LANES];
+  part_lo_t                part_lo_s9[ LANES];
+  part_hi_t                part_hi_s9[ LANES];
   out_beat_t               y_s10;
 
   // Beat, flags and coefficients down the pipeline, v_s5 and v_s6 hold the window
@@ -212,15 +206,23 @@ module elb_skew_corr
     end
   end
 
-  // Pair differences and carry-save tree per lane
+  // Pair differences
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        pair_d[lane][tap] = pair_t'(window[TAPS+lane+tap+1]) - pair_t'(window[TAPS+lane-tap-1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_s6 <= pair_d;
+  end
+
+  // Carry-save tree per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Split for Verilator, which otherwise sees one array feeding itself
     deriv_sum_t node[NODES]  /* verilator split_var */;
-    pair_t      pair[ TAPS];
-
-    for (genvar tap = 0; tap < TAPS; tap++) begin : g_pair
-      assign pair[tap] = pair_t'(window[TAPS+lane+tap+1]) - pair_t'(window[TAPS+lane-tap-1]);
-    end
 
     for (genvar term = 0; term < DIGITS; term++) begin : g_term
       localparam int unsigned TAP = term_position(term, 1'b0);
@@ -228,9 +230,9 @@ module elb_skew_corr
       localparam int unsigned SHIFT = digit_shift(TAP, DIGIT);
 
       if (digit_sign(TAP, DIGIT) > 0) begin : g_plus
-        assign node[term] = deriv_sum_t'(pair[TAP]) <<< SHIFT;
+        assign node[term] = deriv_sum_t'(pair_s6[lane][TAP]) <<< SHIFT;
       end else begin : g_minus
-        assign node[term] = (~deriv_sum_t'(pair[TAP])) <<< SHIFT;
+        assign node[term] = (~deriv_sum_t'(pair_s6[lane][TAP])) <<< SHIFT;
       end
     end
     assign node[DIGITS] = TREE_CONSTANT;
@@ -259,59 +261,46 @@ module elb_skew_corr
         assign result[2*CSA_GROUPS+rest] = node[IN_BASE+3*CSA_GROUPS+rest];
       end
 
-      // Outputs of the cut level go to the stage-6 register
       for (genvar index = 0; index < OUT_TERMS; index++) begin : g_out
-        if (level + 1 == CUT_LEVEL) begin : g_cut
-          assign cut_d[lane][index] = result[index];
-        end else begin : g_next
-          assign node[OUT_BASE+index] = result[index];
-        end
+        assign node[OUT_BASE+index] = result[index];
       end
     end
 
-    for (genvar index = 0; index < CUT_TERMS; index++) begin : g_cut_read
-      assign node[CUT_BASE+index] = cut_s6[lane][index];
-    end
-
-    assign deriv_d[lane] = deriv_t'((node[NODES-2] + node[NODES-1]) >>> DIFF_FRAC);
+    assign tree_d[lane][0] = node[NODES-2];
+    assign tree_d[lane][1] = node[NODES-1];
+    assign deriv_d[lane]   = deriv_t'((tree_s7[lane][0] + tree_s7[lane][1]) >>> DIFF_FRAC);
   end
 
-  // Upper tree levels
+  // Carry-save pair of the derivative
   always_ff @(posedge clk) begin
-    cut_s6 <= cut_d;
+    tree_s7 <= tree_d;
   end
 
-  // Lower tree levels, carry-propagate add and rounding
+  // Carry-propagate add and rounding
   always_ff @(posedge clk) begin
-    deriv_s7 <= deriv_d;
+    deriv_s8 <= deriv_d;
   end
 
   // Skew product halves
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      part_lo_s8[lane] <= coef_s7.skew[lane%SUBADCS] * $signed(
-          {1'b0, deriv_s7[lane][DERIV_LO_W-1:0]}
+      part_lo_s9[lane] <= coef_s8.skew[lane%SUBADCS] * $signed(
+          {1'b0, deriv_s8[lane][DERIV_LO_W-1:0]}
       );
-      part_hi_s8[lane] <= coef_s7.skew[lane%SUBADCS] * $signed(
-          deriv_s7[lane][DIFF_OUT_W-1:DERIV_LO_W]
+      part_hi_s9[lane] <= coef_s8.skew[lane%SUBADCS] * $signed(
+          deriv_s8[lane][DIFF_OUT_W-1:DERIV_LO_W]
       );
     end
   end
 
-  // Skew product and rounding
+  // Product, rounding and sample in one sum, then saturate
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      corr_s9[lane] <= corr_t'(((skew_prod_t'(part_hi_s8[lane]) <<< DERIV_LO_W)
-                              + skew_prod_t'(part_lo_s8[lane])
-                              + CORR_ROUND) >>> CORR_SHIFT);
-    end
-  end
-
-  // Add and saturate
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      y_sum_t y_sum;
-      y_sum = y_sum_t'(v_s9[lane]) + y_sum_t'(corr_s9[lane]);
+      y_full_t y_full;
+      y_sum_t  y_sum;
+      y_full = (y_full_t'(part_hi_s9[lane]) <<< DERIV_LO_W) + y_full_t'(part_lo_s9[lane])
+             + (y_full_t'(v_s9[lane]) <<< CORR_SHIFT) + CORR_ROUND;
+      y_sum = y_sum_t'(y_full >>> CORR_SHIFT);
       if (y_sum[SKEW_SUM_W-1:OUT_W-1] == '0 || y_sum[SKEW_SUM_W-1:OUT_W-1] == '1) begin
         y_s10[lane] <= y_sum[OUT_W-1:0];
       end else begin
