@@ -1,7 +1,8 @@
 # Synthesis of one top at the slow corner, run by make synth through tools.mk.
 # Settings come from the environment: SYN_TOP, SYN_FILELIST, SYN_LIBS (stdcells first, since the
 # first Liberty sets the units, then macros), SYN_TECH_LEF, SYN_LEFS, SYN_SDC, SYN_CLOCKS,
-# SYN_RESETS, SYN_THREADS and SYN_OUT, the folder for the netlist and reports. SYN_STAGES, if set,
+# SYN_RESETS, SYN_THREADS and SYN_OUT, the folder for the netlist and reports. SYN_KEEP_NETS, if
+# set, lists nets that keep their names in the netlist. SYN_STAGES, if set,
 # names a folder for the design at its inner stages, which guides the equivalence check and does
 # not change the netlist.
 
@@ -46,10 +47,19 @@ read_rtl -top $top {*}[read_file_list [setting SYN_FILELIST]]
 link_design $top
 read_sdc [setting SYN_SDC]
 
+# Nets that the gate-level bench probes keep their names
+if {[info exists ::env(SYN_KEEP_NETS)] && [string trim $::env(SYN_KEEP_NETS)] ne ""} {
+  set_dont_touch [get_nets $::env(SYN_KEEP_NETS)]
+}
+
 set synth_options {}
 if {[info exists ::env(SYN_STAGES)] && [string trim $::env(SYN_STAGES)] ne ""} {
   lappend synth_options -stages $::env(SYN_STAGES)
 }
+# Aim 3% inside each period. The build is otherwise just fast enough by its own layout
+# estimate, while report_checks times the fan-out trees that layout will size at their
+# smallest cells, so without room the reports show a few paths a little late.
+set_layout_estimate -figures {aim 0.97}
 synthesize {*}$synth_options
 write_netlist $out/$top.v
 
@@ -63,3 +73,6 @@ foreach clock [setting SYN_CLOCKS] {
 }
 report_cell_usage > $out/cells.txt
 report_checks -path_count 10 > $out/paths.txt
+
+# Every endpoint within 0.3 ns of its clock, one line each
+report_checks -slack_max 0.3 -path_count 100000 -format end > $out/near_critical.txt
