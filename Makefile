@@ -101,41 +101,67 @@ coverage:
 	  --report $(COV_DIR)/report.txt --run $(COV_DIR)/run --vlt dv/coverage.vlt | tee $(COV_DIR)/summary.txt
 	@$(RUN_TESTS) summary $(COV_DIR)/run
 
-# Synthesis of each variant with area, cells, slack per clock and the TMR flop count
+# Synthesis of each variant with area, cells, slack per clock and the TMR flop count. The netlist
+# is made again only when the RTL, the constraints or the synthesis settings are newer, so the
+# layout, gate-level and equivalence targets reuse it.
+SYN_INPUTS := $(wildcard rtl/*.sv rtl/*.f) $(SYN_SDC) syn/synth.mk syn/tmr_count.py tools/synth.tcl tools/tools.mk
+
 synth: $(VARIANTS:%=synth-%)
 
-synth-%:
+synth-%: $(BUILD)/synth/%/tmr.txt
+	@cat $(BUILD)/synth/$*/tmr.txt $(BUILD)/synth/$*/report.txt
+
+# Synthesis of variant $(1) into folder $(2), with the inner stages in folder $(3) and the nets of
+# $(4) kept by name, if given
+SYN_VARIANT = SYN_TOP=elb_tiadc_$(1) SYN_FILELIST=rtl/elb_tiadc_$(1).f SYN_OUT=$(2) \
+  SYN_LIBS="$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)" SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" \
+  SYN_SDC=$(SYN_SDC) SYN_CLOCKS="$(SYN_CLOCKS)" SYN_RESETS="$(SYN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
+  SYN_KEEP_NETS="$(4)" SYN_STAGES=$(3) $(SYN_RUN) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
+
+.PRECIOUS: $(BUILD)/synth/%/tmr.txt
+
+# A netlist equal to the one before keeps its time stamp, so the layout is not run again for it
+$(BUILD)/synth/%/tmr.txt: $(SYN_INPUTS)
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
-	@mkdir -p $(BUILD)/synth/$*
-	SYN_TOP=elb_tiadc_$* SYN_FILELIST=rtl/elb_tiadc_$*.f SYN_OUT=$(BUILD)/synth/$* \
-	  SYN_LIBS="$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)" SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" \
-	  SYN_SDC=$(SYN_SDC) SYN_CLOCKS="$(SYN_CLOCKS)" SYN_RESETS="$(SYN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
-	  SYN_STAGES=$(SYN_STAGES) $(SYN_RUN) > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
-	python3 syn/tmr_count.py $(BUILD)/synth/$*/elb_tiadc_$*.v --top elb_tiadc_$* | tee $(BUILD)/synth/$*/tmr.txt
-	@cat $(BUILD)/synth/$*/report.txt
+	@rm -f $@ && mkdir -p $(@D)
+	@if [ -f $(@D)/elb_tiadc_$*.v ]; then cp -p $(@D)/elb_tiadc_$*.v $(@D)/previous.v; fi
+	$(call SYN_VARIANT,$*,$(@D))
+	@if cmp -s $(@D)/previous.v $(@D)/elb_tiadc_$*.v; then touch -r $(@D)/previous.v $(@D)/elb_tiadc_$*.v; \
+	  echo "synth-$*: netlist unchanged"; fi; rm -f $(@D)/previous.v
+	python3 syn/tmr_count.py $(@D)/elb_tiadc_$*.v --top elb_tiadc_$* > $@.tmp
+	mv $@.tmp $@
 
 # Layout of each variant by the router under the OpenROAD flow (syn/pnr/), then its checks: every
 # net routed, no router DRC violation, no negative setup or hold slack at either corner. Not in CI.
 pnr: $(VARIANTS:%=pnr-%)
 
-pnr-%:
+# The flow copies the netlist and the SDC again on every call, which would start the layout over,
+# so while both equal the copies in its results folder their copies are marked old (-o).
+PNR_RESULTS = $(BUILD)/pnr/$*/results/ihp-sg13g2/elb_tiadc_$*/base
+
+pnr-%: $(BUILD)/synth/%/tmr.txt
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) --no-print-directory synth-$*
 	@mkdir -p $(BUILD)/pnr/$*
-	$(PNR_RUN) WORK_HOME=$(abspath $(BUILD)/pnr/$*) PNR_VARIANT=$* \
+	keep=""; if cmp -s $(BUILD)/synth/$*/elb_tiadc_$*.v $(PNR_RESULTS)/1_2_yosys.v \
+	  && cmp -s $(SYN_SDC) $(PNR_RESULTS)/1_2_yosys.sdc; then \
+	  keep="-o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc"; fi; \
+	$(PNR_RUN) $$keep WORK_HOME=$(abspath $(BUILD)/pnr/$*) PNR_VARIANT=$* \
 	  PNR_NETLIST=$(abspath $(BUILD)/synth/$*/elb_tiadc_$*.v) finish > $(BUILD)/pnr/$*/flow.log 2>&1 \
 	  || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 	rm -f $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt
-	$(PNR_RUN) WORK_HOME=$(abspath $(BUILD)/pnr/$*) PNR_VARIANT=$* \
+	$(PNR_RUN) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc \
+	  WORK_HOME=$(abspath $(BUILD)/pnr/$*) PNR_VARIANT=$* \
 	  PNR_NETLIST=$(abspath $(BUILD)/synth/$*/elb_tiadc_$*.v) run RUN_SCRIPT=$(abspath syn/pnr/check.tcl) \
 	  RUN_LOG_NAME_STEM=pnr_check > $(BUILD)/pnr/$*/check.log 2>&1 || true
 	@cat $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt
 	@tail -1 $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt | grep -qx 'pnr check: pass'
 
 # Gate-level simulation of each variant's synthesized netlist, not in CI: one top-level test
-# (GLS_TEST, GLS_SEED) with the kit's cell models and no timing, from unknown values. The shell in
-# dv/gls/ takes the shipped top's name and checks that every control output is known from the
-# resets' assertion to the end of the run. The RTL units and the bound checkers are left out.
+# (GLS_TEST, GLS_SEED) with the kit's cell models and no timing, from unknown values. Synthesis
+# runs with the settings of make synth and the bench's probe nets kept by name (GLS_KEEP_NETS).
+# The shell in dv/gls/ takes the shipped top's name and checks that every control output is known
+# from the resets' assertion to the end of the run. The RTL units and the bound checkers are left
+# out.
 GLS_TEST ?= stream_random_ready
 GLS_SEED ?= 201
 GLS_VARIANT_go := 0
@@ -144,9 +170,9 @@ GLS_VARIANT_gos := 1
 gls: $(VARIANTS:%=gls-%)
 
 gls-%:
-	$(MAKE) --no-print-directory synth-$*
-	@rm -rf $(BUILD)/gls/$* && mkdir -p $(BUILD)/gls/$*
-	sed -E 's/^module[[:space:]]+elb_tiadc_$*[[:space:]]*\(/module elb_gls_gates(/' $(BUILD)/synth/$*/elb_tiadc_$*.v \
+	@rm -rf $(BUILD)/gls/$* && mkdir -p $(BUILD)/gls/$*/syn
+	$(call SYN_VARIANT,$*,$(BUILD)/gls/$*/syn,,$(GLS_KEEP_NETS))
+	sed -E 's/^module[[:space:]]+elb_tiadc_$*[[:space:]]*\(/module elb_gls_gates(/' $(BUILD)/gls/$*/syn/elb_tiadc_$*.v \
 	  > $(BUILD)/gls/$*/gates.v
 	@grep -q '^module elb_gls_gates(' $(BUILD)/gls/$*/gates.v || { echo "gls: no top elb_tiadc_$* in the netlist"; exit 1; }
 	$(call GLS_RUN,$(BUILD)/gls/$*/gates.v,elb_tiadc_$*,$(GLS_VARIANT_$*),$(GLS_TEST),$(GLS_SEED)) \
@@ -156,9 +182,10 @@ gls-%:
 	@grep -qx 'TEST PASSED' $(BUILD)/gls/$*/sim.log && grep -qx 'gls x-check: passed' $(BUILD)/gls/$*/sim.log
 	@echo "gls-$*: $(GLS_TEST) seed $(GLS_SEED) passed on the netlist, control outputs known from reset on"
 
-# Equivalence of each variant's netlist and its RTL, not in CI. Synthesis runs again with its inner
-# stages kept as hints; EQ_NETLIST=routed takes the routed netlist of make pnr (from the same BUILD)
-# in place of the synthesized one. Only a proof passes.
+# Equivalence of each variant's netlist and its RTL, not in CI. Synthesis runs again in the proof's
+# own folder with its inner stages kept as hints, and its netlist must be the one of make synth;
+# EQ_NETLIST=routed takes the routed netlist of make pnr (from the same BUILD) in place of the
+# synthesized one. Only a proof passes.
 EQ_NETLIST ?= synth
 EQ_BUDGET_S ?= 3600
 EQ_DIR = $(BUILD)/equiv/$*-$(EQ_NETLIST)
@@ -167,9 +194,11 @@ EQ_NETLIST_routed = $(BUILD)/pnr/$*/results/ihp-sg13g2/elb_tiadc_$*/base/6_final
 
 equiv: $(VARIANTS:%=equiv-%)
 
-equiv-%:
-	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	$(MAKE) --no-print-directory synth-$* SYN_STAGES=$(EQ_DIR)/in/st
+equiv-%: $(BUILD)/synth/%/tmr.txt
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in $(EQ_DIR)/syn
+	$(call SYN_VARIANT,$*,$(EQ_DIR)/syn,$(EQ_DIR)/in/st)
+	cmp $(EQ_DIR)/syn/elb_tiadc_$*.v $(EQ_NETLIST_synth) \
+	  || { echo "equiv: synthesis with stages gave another netlist than make synth"; exit 1; }
 	@test -f $(EQ_NETLIST_$(EQ_NETLIST)) || { echo "equiv: no netlist $(EQ_NETLIST_$(EQ_NETLIST))"; exit 1; }
 	cp $(EQ_NETLIST_$(EQ_NETLIST)) $(EQ_DIR)/in/net.v
 	$(call EQ_REF,elb_tiadc_$*,rtl/elb_tiadc_$*.f,$(EQ_DIR)/in/ref.v) > $(EQ_DIR)/ref.log 2>&1 \

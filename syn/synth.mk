@@ -12,5 +12,11 @@ SYN_CLOCKS = adc_clk sys_clk
 SYN_RESETS = adc_rst_n sys_rst_n
 SYN_THREADS ?= 2
 
+# The gate-level bench reads the store's write port and the monitor's gate and events, as the RTL
+# bench does, so its netlist is built with these nets kept by name. The netlist of make synth is
+# built without, because kept nets get no buffers and the store's write port reaches every copy.
+GLS_KEEP_NETS = u_tiadc.u_store.write_valid u_tiadc.u_store.write_index* u_tiadc.u_store.write_data* \
+  u_tiadc.u_store.write_source* u_tiadc.u_health_mon.mon_lms_gate u_tiadc.u_health_mon.mon_events*
+
 # The kit's standard-cell simulation models, for gate-level simulation
 GLS_CELL_MODELS = $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v

@@ -27,14 +27,11 @@ export ADDITIONAL_FAST_LIBS = $(SRAM_REF)/lib/$(SRAM)_fast_1p32V_m55C.lib
 export ADDITIONAL_GDS = $(SRAM_REF)/gds/$(SRAM).gds
 
 # Floorplan: the macros stand in one column on the left, in pairs whose pins face a channel of
-# standard cells; the logic fills the rest. The core keeps 20 um to the die for the power ring.
-ifeq ($(PNR_VARIANT),gos)
-export DIE_AREA = 0 0 2400 2000
-export CORE_AREA = 20 20 2380 1980
-else
-export DIE_AREA = 0 0 1550 1150
-export CORE_AREA = 20 20 1530 1130
-endif
+# standard cells; the logic fills the rest. The core is sized from the netlist's area, so a new
+# netlist needs no new figures, and keeps 20 um to the die for the power ring.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 20
 export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_place.tcl
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.60
