@@ -261,14 +261,21 @@ module elb_skew_corr
         assign result[2*CSA_GROUPS+rest] = node[IN_BASE+3*CSA_GROUPS+rest];
       end
 
+      // Outputs of the last level go to the stage-7 register
       for (genvar index = 0; index < OUT_TERMS; index++) begin : g_out
-        assign node[OUT_BASE+index] = result[index];
+        if (level + 1 == LEVELS) begin : g_last
+          assign tree_d[lane][index] = result[index];
+        end else begin : g_next
+          assign node[OUT_BASE+index] = result[index];
+        end
       end
     end
 
-    assign tree_d[lane][0] = node[NODES-2];
-    assign tree_d[lane][1] = node[NODES-1];
-    assign deriv_d[lane]   = deriv_t'((tree_s7[lane][0] + tree_s7[lane][1]) >>> DIFF_FRAC);
+    for (genvar index = 0; index < 2; index++) begin : g_tree_read
+      assign node[NODES-2+index] = tree_s7[lane][index];
+    end
+
+    assign deriv_d[lane] = deriv_t'((node[NODES-2] + node[NODES-1]) >>> DIFF_FRAC);
   end
 
   // Carry-save pair of the derivative
@@ -296,11 +303,11 @@ module elb_skew_corr
   // Product, rounding and sample in one sum, then saturate
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      y_full_t y_full;
-      y_sum_t  y_sum;
-      y_full = (y_full_t'(part_hi_s9[lane]) <<< DERIV_LO_W) + y_full_t'(part_lo_s9[lane])
-             + (y_full_t'(v_s9[lane]) <<< CORR_SHIFT) + CORR_ROUND;
-      y_sum = y_sum_t'(y_full >>> CORR_SHIFT);
+      y_sum_t y_sum;
+      y_sum = y_sum_t'(((y_full_t'(part_hi_s9[lane]) <<< DERIV_LO_W)
+                        + y_full_t'(part_lo_s9[lane])
+                        + (y_full_t'(v_s9[lane]) <<< CORR_SHIFT)
+                        + CORR_ROUND) >>> CORR_SHIFT);
       if (y_sum[SKEW_SUM_W-1:OUT_W-1] == '0 || y_sum[SKEW_SUM_W-1:OUT_W-1] == '1) begin
         y_s10[lane] <= y_sum[OUT_W-1:0];
       end else begin
