@@ -29,6 +29,13 @@ Targets missed
        the default), and a gear step only after several passing blocks was
        tried as an experiment. Meeting the target needs a change to the
        estimator's lock and gear rules, not to its defaults.
+   * - no negative setup slack in the synthesis report (GOS)
+     - missed by 0.11 ns at ``adc_clk`` on six endpoints, all from store word
+       10 to the estimator's step sequence register (``u_lms.u_step.u_seq_reg``),
+       with 79 more store endpoints within 0.3 ns. The report takes ideal
+       clocks and unbuffered fan-out, and the layout meets the clock with
+       3.67 ns to spare. The estimator and the store are being reworked, and
+       ``make synth`` lists every endpoint within 0.3 ns of its clock.
    * - lock "within 2^21 samples" as a statement about convergence
      - the lock rule is met (every loop type locks within 2^21 samples on
        every seed run), but lock does not mean converged. Starting from a 1%
@@ -49,10 +56,18 @@ Checks not run
        ``make coverage`` exists but was not run on this release, and its test
        plan cover points are not collected. No SymbiYosys proof has been
        written yet.
-   * - layout, equivalence and gate-level simulation of this release
-     - ``make pnr``, ``make equiv`` and ``make gls`` were not run after the
-       estimator, the monitor and the scrubber were added. The figures in the
-       README for them are from the release before.
+   * - equivalence of the netlists with the RTL
+     - ``make equiv`` stops before its proof on both variants, because the
+       flat reference holds an x. The register bridge reads
+       ``lms_bridge_coef_status`` (12 entries) with a 4-bit index, and
+       synthesis does not take the range check beside the read into account.
+       The bridge needs an index that cannot pass the end of the array. A
+       proof run by hand past that check found the synthesized GO netlist
+       equal to the RTL in 6 minutes. The routed netlists were not checked.
+   * - gate-level simulation of GOS
+     - ``make gls`` passed on GO (``stream_random_ready``, seed 201) in 54
+       minutes on a loaded machine. GOS is nearly three times as large and was
+       not run.
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.

@@ -87,11 +87,19 @@ and `make coverage` measures line and branch coverage of the RTL.
 | Worst interleaving spur after 2^26 samples, loop model, 8 seeds (target -66 dBc, missed) | image -53.0 dBc, offset -65.3 dBc | not reported | `make loop-model` |
 | Worst interleaving spur after 2^26 samples at the top level, 2 seeds (target -66 dBc, missed) | image -53.1 dBc, offset -63.8 dBc | not reported | `make spurs` |
 | Worst time from an upset to a store word's copies agreeing (limit 256 cycles) | 34 cycles, 198 upsets | 34 cycles, 75 upsets | `make test` (`scrub_single`) |
-| Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | -0.07 ns | +0.20 ns | `make synth` |
-| Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +1.38 ns | +1.33 ns | `make synth` |
-| Cells after synthesis | 177,697 | 66,081 | `make synth` |
-| Area after synthesis, with the eight SRAM macros | 2.78 mm² | 1.40 mm² | `make synth` |
+| Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | -0.11 ns | +0.38 ns | `make synth` |
+| Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +0.43 ns | +1.05 ns | `make synth` |
+| Cells after synthesis | 180,409 | 65,996 | `make synth` |
+| Area after synthesis, with the eight SRAM macros | 2.85 mm² | 1.40 mm² | `make synth` |
 | Triplicated registers kept as three copies | 224 (5,811 flops) | 201 (4,737 flops) | `make synth` |
+| Worst setup / hold slack after layout, `adc_clk`, slow corner | +3.67 / +0.22 ns | +4.23 / +0.28 ns | `make pnr` |
+| Worst setup / hold slack after layout, `sys_clk`, slow corner | +1.99 / +0.37 ns | +2.40 / +0.30 ns | `make pnr` |
+| Worst setup / hold slack after layout, `adc_clk`, fast corner | +8.59 / +0.13 ns | +8.64 / +0.15 ns | `make pnr` |
+| Worst setup / hold slack after layout, `sys_clk`, fast corner | +3.27 / +0.20 ns | +3.44 / +0.20 ns | `make pnr` |
+| Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
+| Core area after layout, standard-cell utilization | 6.31 mm², 43% | 3.10 mm², 39% | `make pnr` |
+| Top-level test on the synthesized netlist from unknown values | not run | passed | `make gls` |
+| Synthesized netlist proved equal to the RTL | not run to a proof | not run to a proof | `make equiv` |
 
 Robustness, each case for 2^20 samples with the loops running from a
 converged set (`make test`, tests `robust_*`): the most estimator steps of any
@@ -108,11 +116,14 @@ one coefficient (limit 4) and the cycles from the start of the condition to
 | lone tone at fs/4 | 1 | 40 | 0 | 36 |
 | clipping bursts | 0 | 67 | 0 | 17 |
 
-The GOS synthesis misses the converter clock by 0.07 ns before
-repair on the differentiator's first stage, and synthesis's own estimate of
-the layout meets it with 0.07 ns to spare. The layout, equivalence and
-gate-level figures of the release before this one are not repeated here,
-because those steps were not run again after the loop units were added.
+Both variants are laid out at full size with their eight SRAM macros, from
+one config and SDC (`make pnr`), and the core is sized from the netlist for a
+utilization of 45%. The GOS synthesis report misses the converter clock by
+0.11 ns on six endpoints, all from one store word to the estimator's step
+sequence register. Synthesis's own estimate of the layout calls that clock
+met, and the layout meets it with 3.67 ns to spare. The gate-level test ran
+on GO only, and `make equiv` stops before its proof on both variants. The
+known issues give the reasons.
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
 Verilator from a random initial state (`make test`). Lint and the
