@@ -62,8 +62,9 @@ Checks not run
        ``lms_bridge_coef_status`` (12 entries) with a 4-bit index, and
        synthesis does not take the range check beside the read into account.
        The bridge needs an index that cannot pass the end of the array. A
-       proof run by hand past that check found the synthesized GO netlist
-       equal to the RTL in 6 minutes. The routed netlists were not checked.
+       proof run by hand past that check found both synthesized netlists
+       equal to the RTL (GO in 6 minutes, GOS in 27). The routed netlists
+       were not proved.
    * - gate-level simulation of GOS
      - ``make gls`` passed on GO (``stream_random_ready``, seed 201) in 54
        minutes on a loaded machine. GOS is nearly three times as large and was
