@@ -63,8 +63,8 @@ Checks not run
        synthesis does not take the range check beside the read into account.
        The bridge needs an index that cannot pass the end of the array. A
        proof run by hand past that check found both synthesized netlists
-       equal to the RTL (GO in 6 minutes, GOS in 27). The routed netlists
-       were not proved.
+       equal to the RTL (GO in 6 minutes, GOS in 27), and the routed GO
+       netlist as well (11 minutes). The routed GOS netlist was not proved.
    * - gate-level simulation of GOS
      - ``make gls`` passed on GO (``stream_random_ready``, seed 201) in 54
        minutes on a loaded machine. GOS is nearly three times as large and was
