@@ -65,10 +65,6 @@ Checks not run
        proof run by hand past that check found both synthesized netlists
        equal to the RTL (GO in 6 minutes, GOS in 27), and the routed GO
        netlist as well (11 minutes). The routed GOS netlist was not proved.
-   * - gate-level simulation of GOS
-     - ``make gls`` passed on GO (``stream_random_ready``, seed 201) in 54
-       minutes on a loaded machine. GOS is nearly three times as large and was
-       not run.
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.

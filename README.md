@@ -98,7 +98,7 @@ and `make coverage` measures line and branch coverage of the RTL.
 | Worst setup / hold slack after layout, `sys_clk`, fast corner | +3.27 / +0.20 ns | +3.44 / +0.20 ns | `make pnr` |
 | Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
 | Core area after layout, standard-cell utilization | 6.31 mm², 43% | 3.10 mm², 39% | `make pnr` |
-| Top-level test on the synthesized netlist from unknown values | not run | passed | `make gls` |
+| Top-level test on the synthesized netlist from unknown values | passed | passed | `make gls` |
 | Synthesized netlist proved equal to the RTL | not run to a proof | not run to a proof | `make equiv` |
 
 Robustness, each case for 2^20 samples with the loops running from a
@@ -121,9 +121,8 @@ one config and SDC (`make pnr`), and the core is sized from the netlist for a
 utilization of 45%. The GOS synthesis report misses the converter clock by
 0.11 ns on six endpoints, all from one store word to the estimator's step
 sequence register. Synthesis's own estimate of the layout calls that clock
-met, and the layout meets it with 3.67 ns to spare. The gate-level test ran
-on GO only, and `make equiv` stops before its proof on both variants. The
-known issues give the reasons.
+met, and the layout meets it with 3.67 ns to spare. `make equiv` stops
+before its proof on both variants, for a reason given in the known issues.
 
 Every test line in `dv/tests/*.list` passes in the simulator, and again in
 Verilator from a random initial state (`make test`). Lint and the
