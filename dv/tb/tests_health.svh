@@ -428,7 +428,7 @@ task automatic health_level_edge(elb_env env);
   health_write(env, REG_MON_LEVEL, 32'h0080_0003);
   env.wait_adc(12 * 64);
   health_check_registers(env, "level +3 at the threshold");
-  health_write(env, REG_MON_LEVEL, MON_LEVEL_RESET);
+  health_write(env, REG_MON_LEVEL, TB_RESET_MON_LEVEL);
   health_signal(env, 1'b0);
   health_wait_recovery(env, "after the level edge");
   health_finish(env, clear_edge);
@@ -529,7 +529,7 @@ task automatic health_config(elb_env env);
   foreach (env.mon_model.store_value[i]) begin
     if (i == WORD_MON_CFG || i == WORD_MON_LEVEL || i == WORD_MON_OVR) begin
       health_read(env, REG_CONV_BASE + APB_ADDR_W'(4 * i), value, first, last);
-      if (value !== word_reset(STORE_ADDR_W'(i)))
+      if (value !== tb_word_reset(i, env.cfg.is_gos()))
         env.fail($sformatf("health: word %0d reads 0x%08h after reset", i, value));
     end
   end
@@ -559,13 +559,13 @@ task automatic health_config(elb_env env);
 
   // Dead level back, hold-off of two windows: the gate falls after two clean windows
   health_write(env, REG_MON_CFG, 32'h0002_0C06);
-  health_write(env, REG_MON_LEVEL, MON_LEVEL_RESET);
+  health_write(env, REG_MON_LEVEL, TB_RESET_MON_LEVEL);
   health_wait_gate(env, 1'b0, 1000, "hold-off of two");
 
   // fs/4 ratio at its lowest: the multitone's own fs/4 content gates
   health_write(env, REG_MON_LEVEL, 32'h0001_0010);
   health_wait_gate(env, 1'b1, 600, "fs/4 ratio 1");
-  health_write(env, REG_MON_LEVEL, MON_LEVEL_RESET);
+  health_write(env, REG_MON_LEVEL, TB_RESET_MON_LEVEL);
   health_wait_gate(env, 1'b0, 1000, "fs/4 ratio back");
 
   // One over-range beat per window gates, and the leaky counter stops at a low limit
@@ -577,7 +577,7 @@ task automatic health_config(elb_env env);
   if (!health_gate_held(env, start + 200, start + 1900, 1'b1))
     env.fail("health: one over-range beat per window did not hold the gate up");
   env.wait_adc(1200);
-  health_write(env, REG_MON_OVR, MON_OVR_RESET);
+  health_write(env, REG_MON_OVR, TB_RESET_MON_OVR);
   health_wait_gate(env, 1'b0, 1000, "over-range back");
 
   // Out-of-range fields are refused with no change
@@ -632,7 +632,7 @@ task automatic health_upsets(elb_env env);
       upset_snapshot(env, values_before);
     end
     if (pass == 2) begin
-      health_write(env, REG_MON_LEVEL, MON_LEVEL_RESET);
+      health_write(env, REG_MON_LEVEL, TB_RESET_MON_LEVEL);
       health_wait_gate(env, 1'b0, 1200, "after the third pass");
     end
   end
@@ -688,7 +688,7 @@ task automatic health_adc_reset(elb_env env);
              slverr ? "pslverr" : "okay");
     env.wait_adc(20);
     health_read(env, REG_MON_CFG, value, first, last);
-    if (value !== (slverr ? MON_CFG_RESET : 32'h0008_0C05))
+    if (value !== (slverr ? TB_RESET_MON_CFG : 32'h0008_0C05))
       env.fail($sformatf("health: MON_CFG 0x%08h after a write that returned %0b", value, slverr));
 
     // Once linked, the write must land, and the next window takes 32 beats
@@ -899,7 +899,7 @@ task automatic health_robust(elb_env env, string condition);
   while (health_edge_now(env) < start + length + 4) env.wait_adc(64);
 
   // Movement of every coefficient in the condition, in steps of the acquisition exponent
-  step_raw = 1 << (STEP_UNIT_SHIFT - LOOP_ACQ_RESET[4:0]);
+  step_raw = 1 << (STEP_UNIT_SHIFT - TB_RESET_LOOP_ACQ[4:0]);
   largest_writes = 0;
   largest_net = 0;
   for (int i = 0; i < coef_words; i++) begin
@@ -926,7 +926,7 @@ task automatic health_robust(elb_env env, string condition);
            condition, warm_up.total(), count.total(), count.snapshot_writes);
 
   health_write(env, REG_LOOP_CTRL, 32'h0);
-  health_write(env, REG_ALARM_MASK, ALARM_MASK_RESET);
+  health_write(env, REG_ALARM_MASK, TB_RESET_ALARM_MASK);
   health_signal(env, 1'b0);
   health_wait_recovery(env, "after the condition");
   health_finish(env, clear_edge);

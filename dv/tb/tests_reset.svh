@@ -60,9 +60,9 @@ task automatic stream_tb_sys_access_after_reset(elb_env env, string which);
   bit [31:0] value;
   bit slverr;
   env.apb.read(REG_ALARM_MASK, value, slverr);
-  if (slverr || value !== ALARM_MASK_RESET)
+  if (slverr || value !== TB_RESET_ALARM_MASK)
     env.fail($sformatf("stream: %s: ALARM_MASK read 0x%08h pslverr %0b", which, value, slverr));
-  env.apb.write(REG_ALARM_MASK, ALARM_MASK_RESET, slverr);
+  env.apb.write(REG_ALARM_MASK, TB_RESET_ALARM_MASK, slverr);
   if (slverr) env.fail($sformatf("stream: %s: ALARM_MASK write returned pslverr", which));
 endtask
 
@@ -428,12 +428,12 @@ task automatic reset_sys_apb(elb_env env);
     else if (item.ready_time <= release_time)
       env.fail($sformatf("stream: round %0d: access to 0x%03h completed in reset", round, item.addr));
     if (!item.write && item.addr == REG_ALARM_MASK) begin
-      if (item.slverr || item.rdata !== ALARM_MASK_RESET)
+      if (item.slverr || item.rdata !== TB_RESET_ALARM_MASK)
         env.fail($sformatf("stream: round %0d: ALARM_MASK read 0x%08h pslverr %0b", round,
                            item.rdata, item.slverr));
       // Wait states are allowed on the first access after the reset, not on the next one
       env.apb.read(REG_ALARM_MASK, value, slverr);
-      if (slverr || value !== ALARM_MASK_RESET || env.apb.last().wait_states != 0)
+      if (slverr || value !== TB_RESET_ALARM_MASK || env.apb.last().wait_states != 0)
         env.fail($sformatf("stream: round %0d: second ALARM_MASK read 0x%08h pslverr %0b, %0d wait states",
                            round, value, slverr, env.apb.last().wait_states));
     end else if (!item.write) begin
