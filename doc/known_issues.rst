@@ -15,26 +15,37 @@ Targets missed
    * - Target
      - Result and reason
    * - interleaving spurs at or below -66 dBc (GOS) after convergence
-     - missed. The loop model gives a worst image spur of -53.0 dBc (median
-       -57.6 dBc) and a worst offset spur of -65.3 dBc over 8 seeds after
-       2^26 samples at the default settings (``make loop-model``), and the
-       top level gives -53.1 dBc and -57.1 dBc on its two seeds, with a worst
-       offset spur of -63.8 dBc (``make spurs``). The gain
-       and skew votes are weak near convergence (a bias of about 7.6 per 1%
-       of gain error against a noise of about 30 per window), so the balance
-       block cannot tell 1% of error from equilibrium: coefficients lock and
-       gear down early, and the residual gain and skew errors after 2^26
-       samples are still 0.1% to 0.2%. Two sets of settings were tried in the
-       model (the tracking exponents 20/16/16 and 20/15/16, the second now
-       the default), and a gear step only after several passing blocks was
-       tried as an experiment. Meeting the target needs a change to the
-       estimator's lock and gear rules, not to its defaults.
-   * - lock "within 2^21 samples" as a statement about convergence
-     - the lock rule is met (every loop type locks within 2^21 samples on
-       every seed run), but lock does not mean converged. Starting from a 1%
-       gain error, about half of the lock events in the loop model happen with
-       more than 0.5% of error left. Lock says that a coefficient is in the
-       noise band of its current step.
+     - missed after two attempts. The first release geared down on passing
+       balance blocks and left image spurs of -53 dBc. This release gears
+       down on a dwell schedule, detects changes over 1,024-step blocks,
+       centres the gain and skew sets and votes skew on magnitude sums. After
+       2^28 samples the top level gives image spurs of -62.1 and -64.4 dBc
+       and offset spurs of -64.7 and -70.4 dBc on its two GOS seeds
+       (``make spurs``), and the loop model a worst image spur of -59.4 dBc
+       (median -64.8 dBc) over 8 seeds (``make loop-model``). Two sets of
+       dwells were tried in the model besides the reset values (16/160/320
+       gave -54.5 dBc worst on 4 seeds, 16/256/1023 gave -63.8 dBc on 2). The
+       model shows what limits it: the skew set has a slow mode because s_0
+       takes no decision (when s_1 to s_3 move together against s_0 only the
+       decisions of sub-converters 1 and 3 pull them back), gain and skew
+       have not reached their tracking gear after 2^28 samples, and a single
+       record's noise floor at the image bins is already -69.5 to -71.7 dBc.
+       Meeting the target needs a change of the skew decision or of the
+       reference rule for s_0, not of the defaults.
+   * - re-convergence after a step change of the mismatch
+     - a +0.5% gain step after settling is under what the change block can
+       see (about 1.1% at C = 1,024 and E = 176), so no gear drops and the
+       gain follows at its tracking step. At the top level the GOS gain came
+       back within twice its settled residual after 111 and 158 ms, and the
+       GO gain had not come back 2^29 samples (0.42 s) after the step
+       (``make reconverge``). A +0.3% Ts skew step dropped one gear and came
+       back in 9 and 25 ms. In the loop model 6 of 8 GOS seeds and 8 of 8 GO
+       seeds were not back 2^27 samples after a gain step.
+   * - lock as a statement about convergence
+     - every loop type locks within 2^21 samples on every seed run, as
+       required, but lock only says that the steps stopped going one way.
+       Coefficients lock with up to about 3% of gain error and 1.7% of Ts of
+       skew error in the loop model, which the gears then remove.
 
 Checks not run
 --------------
@@ -59,10 +70,14 @@ Checks not run
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.
-   * - the spur run at the top level on more than two seeds
-     - ``make spurs`` runs 2^26 samples in Verilator, about 78 minutes per
-       seed, so it runs two GOS seeds. The GO figure is not reported, because
-       GO does not correct the skew that the test converter applies.
+   * - the spur and re-convergence runs at the top level on more seeds
+     - ``make spurs`` and ``make reconverge`` run two GOS seeds and one GO
+       seed by default, 4 to 15 minutes each for 2^28 samples, so more seeds
+       fit but were not run. ``make converge`` (the class testbench in
+       Verilator) was not run after the estimator redesign. The lock times
+       in the README come from ``make spurs``, and the CI test
+       ``lms_converge`` checks lock within 2^21 samples on two seeds per
+       variant.
    * - CI time
      - a whole ``make ci`` has not been timed yet. On an 8-core machine
        shared with other jobs (load 40 to 75) the steps took: lint 45 to 66
@@ -110,10 +125,6 @@ Accepted weaknesses
        it is then, which may be a value that software wrote in the meantime
      - needs an APB write of that coefficient in the one or two cycles
        between a step and its snapshot (review LR-13).
-   * - the skew decision responds little to signal content above fs/4
-     - a single 1% skew on a 0.05 to 0.45 fs multitone moved only 2 steps
-       in 96 windows, so the skew direction test uses tones from 0.05 to
-       0.2 fs. The convergence tests keep the full band.
    * - an upset in the estimator's per-beat decision registers or in the
        monitor's sums can change one beat's decisions or one window's
        statistics
@@ -146,3 +157,33 @@ Accepted weaknesses
        reasoning (both versions elaborate to the same netlist), but eqy on the
        skew corrector was stopped after 20 minutes in its partitioning step.
        The reasons are in the table.
+   * - an APB write of a coefficient during a step sequence is still moved
+       by that coefficient's later slots in the sequence, with a direction
+       voted on the old value
+     - the result is defined and the write returns the coefficient's loop
+       state to reset, so the following windows correct it (review RR-8).
+   * - lowering ``LOOP_TRACK`` under a + gear leaves the gear where it is
+     - the exponent in use is at most t at once, but a later drop shortens
+       the step only once the gear is back under t - a. Software that lowers
+       t while a loop is locked disables and re-enables the loop type
+       (review RR-9).
+   * - a dead band under 2 · 2^(20-a) lets the gain or skew set swing by one
+       common step every window
+     - the moves are common to the set, so they change the ratios by a
+       small fraction of a step. The reset value of 2048 is above the limit
+       (review RR-11).
+   * - a common gain error pushes the skew decisions
+     - moving g_1 to g_3 together by 2^-10 gives a slope of -27 on the skew
+       decision of s_1 in the loop model, which is why skew acquires at
+       2^-13: at 2^-12 one seed of 8 ran away.
+   * - a decision step whose slot loses the write port to a bridge write of
+       the same coefficient still raises the drop alarm when that step would
+       have been a drop
+     - the specification drops such a step whole, so no drop should be
+       raised. The alarm is the only difference (the loop state is reset by
+       the bridge write), and no test reaches this corner.
+   * - the skew decision reads tones on simple fractions of fs as skew
+     - tones at exactly 0.05 and 0.45 fs mirror each other about fs/2, and
+       the gap magnitudes of their sum depend on the two tones' phases by
+       more than a 1% skew changes them. The full-band skew test places one
+       tone in each seventh of the band instead.
