@@ -1360,6 +1360,60 @@ task automatic lms_dwell_lowered(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// A constant input on every lane gives gaps of zero, so every skew window sums to exactly zero
+// and no skew decision slot may step. The offsets all take the same step, so the lanes stay equal
+// and the gaps stay zero while every loop runs.
+task automatic lms_skew_zero_sum(elb_env env);
+  bit [31:0] start_value[SUBADCS];
+  bit [31:0] value;
+  int unsigned windows_before;
+  int unsigned window_count;
+  int level;
+
+  if (!env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  env.conv.clear_mismatch();
+  env.conv.source = SRC_CONSTANT;
+  // Well above the dead-input level and far from over-range
+  level = ($urandom_range(1) ? 1 : -1) * $urandom_range(900, 300);
+  env.conv.constant_value = level;
+  $display("lms: constant input of %0d LSB on every lane", level);
+  lms_tb_setup(env, 0);
+
+  for (int k = 0; k < SUBADCS; k++)
+    lms_tb_read(env, REG_SKEW0 + APB_ADDR_W'(4 * k), start_value[k]);
+  windows_before = env.lms_model.windows[LOOP_SKEW];
+  window_count = 12;
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b111));
+
+  // The model latches the sign of each window sum at the close
+  for (int unsigned window = 0; window < window_count; window++) begin
+    lms_tb_wait_windows(env, LOOP_SKEW, 1);
+    for (int k = 1; k < SUBADCS; k++)
+      if (env.lms_model.seq_sign[COEF_SKEW0+k] != 0)
+        env.fail($sformatf("lms: skew window %0d of s_%0d did not sum to zero; stimulus error",
+                           window, k));
+  end
+  if (env.lms_model.windows[LOOP_SKEW] < windows_before + window_count)
+    env.fail($sformatf("lms: %0d skew windows closed, %0d expected",
+                       env.lms_model.windows[LOOP_SKEW] - windows_before, window_count));
+
+  lms_tb_wait_quiet(env);
+  for (int k = 0; k < SUBADCS; k++) begin
+    lms_tb_read(env, REG_SKEW0 + APB_ADDR_W'(4 * k), value);
+    if (value != start_value[k])
+      env.fail($sformatf("lms: s_%0d moved from %0d to %0d over %0d skew windows of zero sum", k,
+                         $signed(start_value[k]), $signed(value),
+                         env.lms_model.windows[LOOP_SKEW] - windows_before));
+  end
+  $display("lms: %0d skew windows of zero sum, %0d decision steps in all",
+           env.lms_model.windows[LOOP_SKEW] - windows_before, env.lms_model.steps);
+  lms_tb_check_registers(env, "after the zero skew windows");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1384,6 +1438,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_skew_gate_edge": lms_skew_gate_edge(env);
     "lms_dwell_lowered": lms_dwell_lowered(env);
     "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);
+    "lms_skew_zero_sum": lms_skew_zero_sum(env);
     default: known = 1'b0;
   endcase
 endtask
