@@ -79,8 +79,56 @@ module elb_lms_coef
     return (capped > acq) ? capped : acq;
   endfunction
 
-  function automatic logic [CHANGE_NET_W-1:0] magnitude(input logic signed [CHANGE_NET_W-1:0] net);
-    return $unsigned(net[CHANGE_NET_W-1] ? -net : net);
+  // Counter steps and compares are written as log-depth trees, because synthesis builds a plain
+  // +1 or >= as a ripple chain and the lock and drop checks feed the slot's snapshot decision.
+  // The helpers work on 32-bit words, and callers keep the low bits, so the sums wrap as the
+  // narrow ones would.
+  localparam int unsigned TREE_W = TREE_COMPARE_W;
+  localparam int unsigned TREE_LEVELS = TREE_COMPARE_LEVELS;
+
+  typedef logic [TREE_W-1:0] tree_t;
+
+  // Bit i of the result is the AND of bits 0 to i
+  function automatic tree_t prefix_and(input tree_t bits);
+    tree_t result;
+    result = bits;
+    for (int unsigned level = 0; level < TREE_LEVELS; level++) begin
+      for (int position = TREE_W - 1; position >= (1 << level); position--) begin
+        result[position] = result[position] && result[position-(1<<level)];
+      end
+    end
+    return result;
+  endfunction
+
+  // value + 1 or value - 1: bit i flips when every bit below it is one (up) or zero (down)
+  function automatic tree_t step_one(input tree_t value, input logic up);
+    tree_t carries;
+    carries = prefix_and(up ? value : ~value);
+    return value ^ ((carries << 1) | tree_t'(1));
+  endfunction
+
+  // value - 2, which leaves bit 0 alone
+  function automatic tree_t minus_two(input tree_t value);
+    tree_t upper;
+    upper = step_one(value >> 1, 1'b0);
+    return (upper << 1) | tree_t'(value[0]);
+  endfunction
+
+  // Magnitude of value + 1 (up) or value - 1 (down) in a width whose sign bit is sign_bit. The
+  // negated sums are -(n + 1) = ~n and -(n - 1) = ~(n - 2), so no second carry chain follows
+  // the first.
+  function automatic tree_t magnitude_next(input tree_t value, input logic up,
+                                           input logic [TREE_LEVELS-1:0] sign_bit);
+    tree_t next;
+    tree_t negated;
+    next    = step_one(value, up);
+    negated = up ? ~value : ~minus_two(value);
+    return next[sign_bit] ? negated : next;
+  endfunction
+
+  // a >= b for unsigned words narrower than the tree
+  function automatic logic no_less(input tree_t a, input tree_t b);
+    return at_least(a, b);
   endfunction
 
   // Exponent in use, and the step shift for the next cycle's slot
@@ -89,23 +137,26 @@ module elb_lms_coef
   assign shift_d = SHIFT_W'(EXPONENT_W'(STEP_UNIT_SHIFT) - coef_exponent);
 
   // Runs
-  assign alt_run_inc = (state_q.alt_run == COUNT_MAX) ? COUNT_MAX : state_q.alt_run + COUNT_ONE;
-  assign clamp_run_inc = (state_q.clamp_run == COUNT_MAX) ? COUNT_MAX
-                                                          : state_q.clamp_run + COUNT_ONE;
-  assign coef_slot_runaway_armed = clamp_run_inc >= cfg_runaway;
+  assign alt_run_inc = (state_q.alt_run == COUNT_MAX) ? COUNT_MAX : LOCK_COUNT_W'(step_one(
+      tree_t'(state_q.alt_run), 1'b1
+  ));
+  assign clamp_run_inc = (state_q.clamp_run == COUNT_MAX) ? COUNT_MAX : LOCK_COUNT_W'(step_one(
+      tree_t'(state_q.clamp_run), 1'b1
+  ));
+  assign coef_slot_runaway_armed = no_less(tree_t'(clamp_run_inc), tree_t'(cfg_runaway));
 
   // Block ends, the same for both directions
-  assign lock_steps_next = LOCK_STEPS_W'(state_q.lock_steps) + LOCK_STEPS_W'(1);
-  assign lock_end = lock_steps_next >= LOCK_STEPS_W'(cfg_block_steps);
-  assign change_steps_next = CHANGE_STEPS_W'(state_q.change_steps) + CHANGE_STEPS_W'(1);
-  assign change_end = change_steps_next >= CHANGE_STEPS_W'(cfg_change_length);
+  assign lock_steps_next = LOCK_STEPS_W'(step_one(tree_t'(state_q.lock_steps), 1'b1));
+  assign lock_end = no_less(tree_t'(lock_steps_next), tree_t'(cfg_block_steps));
+  assign change_steps_next = CHANGE_STEPS_W'(step_one(tree_t'(state_q.change_steps), 1'b1));
+  assign change_end = no_less(tree_t'(change_steps_next), tree_t'(cfg_change_length));
 
   // Dwell of the current gear, D * 2^gear. While the gear has room it is below GEAR_MAX, so its
   // low bits are the whole shift.
   assign gear_room = acq_plus_gear < SUM_W'(cfg_track);
-  assign dwell_next = DWELL_NEXT_W'(state_q.dwell) + DWELL_NEXT_W'(1);
+  assign dwell_next = DWELL_NEXT_W'(step_one(tree_t'(state_q.dwell), 1'b1));
   assign dwell_limit = DWELL_NEXT_W'(cfg_dwell) << state_q.gear[GEAR_SHIFT_W-1:0];
-  assign dwell_done = dwell_next >= dwell_limit;
+  assign dwell_done = no_less(tree_t'(dwell_next), tree_t'(dwell_limit));
 
   assign drops_inc = (state_q.drops == DROPS_MAX) ? DROPS_MAX
                                                   : state_q.drops + DROP_COUNT_FIELD_W'(1);
@@ -118,6 +169,7 @@ module elb_lms_coef
     logic signed [       NET_W-1:0] lock_net_next;
     logic        [       NET_W-1:0] lock_net_abs;
     logic signed [CHANGE_NET_W-1:0] change_net_next;
+    logic        [CHANGE_NET_W-1:0] change_net_abs;
     logic                           lock_pass;
     logic                           lock_declared;
     logic                           drop;
@@ -125,16 +177,20 @@ module elb_lms_coef
     assign alt_run_next = ((state_q.alt_run == '0) || (state_q.last_up == UP)) ? COUNT_ONE
                                                                               : alt_run_inc;
 
-    assign lock_net_next = UP ? state_q.lock_net + NET_W'(1) : state_q.lock_net - NET_W'(1);
-    assign lock_net_abs = $unsigned(lock_net_next[NET_W-1] ? -lock_net_next : lock_net_next);
-    assign lock_pass = lock_end && (lock_net_abs <= NET_W'(cfg_balance));
-    assign lock_declared = (alt_run_next >= cfg_alternations) || lock_pass;
+    assign lock_net_next = NET_W'(step_one(tree_t'($unsigned(state_q.lock_net)), UP));
+    assign lock_net_abs = NET_W'(magnitude_next(
+        tree_t'($unsigned(state_q.lock_net)), UP, TREE_LEVELS'(NET_W - 1)
+    ));
+    assign lock_pass = lock_end && no_less(tree_t'(cfg_balance), tree_t'(lock_net_abs));
+    assign lock_declared = no_less(tree_t'(alt_run_next), tree_t'(cfg_alternations)) || lock_pass;
 
-    assign change_net_next = UP ? state_q.change_net + CHANGE_NET_W'(1)
-                                : state_q.change_net - CHANGE_NET_W'(1);
-    assign drop = (state_q.state == COEF_LOCKED) && change_end && (magnitude(
-        change_net_next
-    ) > CHANGE_NET_W'(cfg_change_bound));
+    assign change_net_next = CHANGE_NET_W'(step_one(tree_t'($unsigned(state_q.change_net)), UP));
+    assign change_net_abs = CHANGE_NET_W'(magnitude_next(
+        tree_t'($unsigned(state_q.change_net)), UP, TREE_LEVELS'(CHANGE_NET_W - 1)
+    ));
+    assign drop = (state_q.state == COEF_LOCKED) && change_end && !no_less(
+        tree_t'(cfg_change_bound), tree_t'(change_net_abs)
+    );
 
     always_comb begin
       state_dir[dir]            = state_q;
