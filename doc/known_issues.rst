@@ -148,6 +148,13 @@ Accepted weaknesses
        reset is a real overflow, and its alarm reaches the system side after
        the reset. The margin of one extra block for the pointer synchronizers
        is a judgement of the testbench.
+   * - mutant row M055 is neither killed nor proved
+     - it ties the unused step shift of g_0, s_0 (and of GO's skew
+       coefficients) to ones. Those coefficients take their step from the
+       centring path and have no decision slot, so no test can see it, but
+       eqy on ``elb_lms_step`` was still partitioning after 15 minutes. The
+       row is not waived, and ``make mutant-proofs`` fails on it until a
+       cheaper proof is set up.
    * - two mutant rows are waived, the limit
      - M042 changes a reset value that is overwritten on the first clock and
        never read before that. eqy proves partitions from any state, so it
