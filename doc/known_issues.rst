@@ -103,6 +103,14 @@ Checks not run
        (``lms_converge``, GOS). The estimator's tests are being rebuilt for
        its new lock rules, and a test that loses lock on every loop type
        belongs there.
+   * - the estimator's vote and step checkers under Verilator
+     - they are left out of the Verilator build. Under Verilator's random
+       initial state the vote checker fired on the first clock edge of some
+       tests and the step checker's dwell assertion (``a_dwell_below_limit``)
+       fired in ``lms_dir_gain`` and ``lms_dir_skew`` (GOS), while the loop
+       model and the scoreboard agreed with the RTL bit for bit in the same
+       runs. The cause is not found yet. The simulator runs both checkers in
+       every test.
 
 Accepted weaknesses
 -------------------
