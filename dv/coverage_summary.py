@@ -23,8 +23,7 @@ CONSTANT_FUNCTIONS = {
                              "tree_constant", "level_terms", "level_base", "tree_levels"],
     "rtl/elb_tmr_store.sv": ["mask_width", "signed_word", "pack_bits", "next_present",
                              "next_absent"],
-    "rtl/elb_lms_vote.sv": ["decision_type"],
-    "rtl/elb_lms_step.sv": ["bound_table", "index_table"],
+    "rtl/elb_lms_step.sv": ["bound_table"],
 }
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(?:cover\s+property)?\s*$")
 

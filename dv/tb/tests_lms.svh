@@ -906,7 +906,10 @@ task automatic lms_apb_restart(elb_env env);
   bit [31:0] state_value;
   bit [31:0] gear_value;
 
+  // +LOOP_TYPE=<t> picks the loop type, so that every type can be given a list line
   t = env.cfg.is_gos() ? $urandom_range(2) : $urandom_range(1);
+  if ($value$plusargs("LOOP_TYPE=%d", t) && (t > (env.cfg.is_gos() ? 2 : 1)))
+    env.fail($sformatf("lms: LOOP_TYPE=%0d is not a loop type of this variant", t));
   k = (t == LOOP_OFFSET) ? $urandom_range(3) : $urandom_range(3, 1);
   c = t * SUBADCS + k;
   lms_tb_small_mismatch(env);
