@@ -79,30 +79,23 @@ Checks not run
        ``lms_converge`` checks lock within 2^21 samples on two seeds per
        variant.
    * - CI time
-     - a whole ``make ci`` has not been timed yet. On an 8-core machine
-       shared with other jobs (load 40 to 75) the steps took: lint 45 to 66
-       s, elab 2 s, the simulator half of the tests 14 minutes (3 jobs),
-       mutants 11 minutes (38 rows, 2 jobs), and one Verilator build of the
-       testbench with coverage 12 minutes per variant (4 jobs, with the C++
-       compiled at -O0). At the default -Os with 2 jobs a build had not
-       finished after 20 minutes. In CI the two builds run beside the
-       simulator's steps.
-   * - coverage over the whole test list
-     - the coverage figures in the README come from a Verilator run of the
-       test lists on a build whose C++ was compiled at -O0, in which the 14
-       ``robust_*`` runs were stopped because at -O0 they run about 20 times
-       slower than in the simulator. The other 180 runs left data. The cover
-       points of the loop types and of the alarm bits were counted on a GOS
-       build of the current checker over 20 tests (the estimator, monitor,
-       alarm, scrubber and stream tests that reach them), the other cover
-       points over the whole run.
-   * - cover points ``c_offset_lock_loss`` and ``c_gain_lock_loss``
-     - never hit, so ``make coverage`` fails. No test in the lists writes a
-       locked offset or gain coefficient or keeps the loops locked long
-       enough for a drop block, and only one skew coefficient lost lock
-       (``lms_converge``, GOS). The estimator's tests are being rebuilt for
-       its new lock rules, and a test that loses lock on every loop type
-       belongs there.
+     - the aim of half an hour is not shown. The last full ``make ci`` ran on
+       an 8-core machine shared with layout and gate-level runs (load 30 to
+       70) and took 65 minutes, almost all of it in the Verilator chain: the
+       two coverage builds of the testbench took about 45 minutes, with two
+       C++ files of each compiling for over 30 minutes at -Os, and the 217
+       Verilator runs 20 minutes. The simulator chain (lint, elab, 217
+       simulator runs, 42 mutants, 12 proofs) took 32 minutes beside it.
+   * - coverage figures and cover points
+     - the README's figures come from that run, which was one commit
+       before the estimator's vote and step checkers left the Verilator
+       build and before ``lms_apb_restart`` got a line per loop type. Its
+       ``make coverage`` failed on three counts that these commits address:
+       two constant functions named in the exclusions no longer existed, one
+       test (``lms_drop`` GO) stopped in the step checker and left no data
+       file, and ``c_skew_lock_loss`` was never hit. The line coverage of GO
+       alone is 89.4%, and the 90% limit is checked over both variants
+       together (90.5%).
    * - the estimator's vote and step checkers under Verilator
      - they are left out of the Verilator build. Under Verilator's random
        initial state the vote checker fired on the first clock edge of some
