@@ -28,11 +28,12 @@ are triplicated, and the stored words are scrubbed.
   saturation to 12.4, pipelined for 80 MHz.
 - GOS only: skew correction with a 27-tap antisymmetric differentiator whose
   taps have at most three signed powers of two, across beat boundaries.
-- LMS estimator: per-beat sign decisions for offset, gain and skew, 256-beat
-  votes, one step per window in steps of 2^-12 to 2^-20, common-mode centring
-  of sub-converter 0, clamps, runaway detection with snapshot restore, lock by
-  alternation or by a balance test, and a gear shift from the acquisition to
-  the tracking step.
+- LMS estimator: per-beat decisions for offset and gain (sign votes) and
+  skew (sums of gap magnitudes), 256-beat votes, one step per window in steps
+  of 2^-12 to 2^-20, clamps, runaway detection with snapshot restore, lock by
+  alternation or by a balance block, gears on a dwell schedule after lock, a
+  long change block that drops a gear when the mismatch moves, and common
+  centring of the gain and skew sets with a dead band.
 - Health monitor: offset-free level, over-range rate with a leaky counter,
   fs/4 tone, stuck bits and missing codes, a loop gate with hold-off, and an
   alarm for each condition.
@@ -70,9 +71,11 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make
 test`, `make coverage` (line and branch coverage of the RTL and the
 verification plan's cover points, from the Verilator runs of `make test`),
 `make mutants` and `make formal`, and prints the wall time of each step.
-Outside CI, `make synth` synthesizes both variants, `make converge` and `make
-spurs` run the convergence and spur targets at the top level in Verilator,
-`make loop-model` runs the NumPy loop model, `make mutant-proofs` proves the
+Outside CI, `make synth` synthesizes both variants, `make converge` runs the
+convergence tests of the class testbench in Verilator, `make spurs` and `make
+reconverge` run the real top level in a lean C++ harness for 2^28 samples or
+more (the spur figure, and the re-convergence after a step change of the
+mismatch), `make loop-model` runs the NumPy loop model, `make mutant-proofs` proves the
 mutant rows that no test can kill equivalent, `make pnr` lays the variants
 out, `make equiv` proves the netlists equal to the RTL, and `make gls` runs a
 test on the synthesized netlist.
@@ -83,45 +86,69 @@ test on the synthesized netlist.
 | Result | GOS | GO | Measured by |
 |---|---|---|---|
 | Input-to-FIFO latency (converter cycles), specification limit 14 | 12 | 7 | `make test` (`dp_latency`) |
-| Largest correction error against the floating-point model | 0.22 LSB | 0.05 LSB | `make test` (`dp_float`) |
-| Lock of every loop, worst of 4 seeds, worst mismatch corners (limit 2^21 = 2,097,152 samples) | offset 743,888, gain 1,411,968, skew 802,544 | offset 730,832, gain 1,410,240 | `make converge` |
-| Lock of every loop in the loop model, worst of 8 seeds | offset 881,680, gain 1,473,408, skew 1,755,728 | offset 858,016, gain 1,500,160 | `make loop-model` |
-| Worst interleaving spur after 2^26 samples, loop model, 8 seeds (target -66 dBc, missed) | image -53.0 dBc, offset -65.3 dBc | not reported | `make loop-model` |
-| Worst interleaving spur after 2^26 samples at the top level, 2 seeds (target -66 dBc, missed) | image -53.1 dBc, offset -63.8 dBc | not reported | `make spurs` |
-| Worst time from an upset to a store word's copies agreeing (limit 256 cycles) | 34 cycles, 198 upsets | 34 cycles, 75 upsets | `make test` (`scrub_single`) |
-| Worst setup slack, `adc_clk` at 80 MHz, slow corner, before layout | -0.07 ns | +0.20 ns | `make synth` |
-| Worst setup slack, `sys_clk` at 96 MHz, slow corner, before layout | +1.38 ns | +1.33 ns | `make synth` |
-| Cells after synthesis | 177,697 | 66,081 | `make synth` |
-| Area after synthesis, with the eight SRAM macros | 2.78 mm² | 1.40 mm² | `make synth` |
-| Triplicated registers kept as three copies | 224 (5,811 flops) | 201 (4,737 flops) | `make synth` |
-| Line and branch coverage of the RTL in Verilator (limit 90%), 180 of 194 test runs (see known issues) | line 95.4%, branch 96.2% | line 93.8%, branch 95.9% | `make coverage` |
-| Cover points of the verification plan hit (loss of lock of the offset and gain loops missed) | 58 of 60 | 34 of 34 counted (the 21 loop-type and alarm points were counted on GOS only) | `make coverage` |
+| Largest correction error against the floating-point model (limit 1 LSB) | 0.24 LSB | 0.05 LSB | `make test` (`dp_float`) |
+| First lock of every loop type at the top level, worst mismatch corners (limit 2^21 = 2,097,152 samples), 2 GOS seeds, 1 GO seed | offset 625,376, gain 1,151,456, skew 987,056 | offset 592,496, gain 1,118,576 | `make spurs` |
+| First lock in the loop model, worst of 8 seeds | offset 616,336, gain 1,433,440, skew 1,262,576 | offset 591,184, gain 1,303,088 | `make loop-model` |
+| Interleaving spurs after 2^28 samples at the top level, image and offset, per seed (target -66 dBc in GOS, missed) | seed 1: -62.1 and -64.7 dBc, seed 2: -64.4 and -70.4 dBc | seed 1: -68.7 and -78.8 dBc | `make spurs` |
+| Interleaving spurs after 2^28 samples in the loop model, worst and median of 8 seeds (target -66 dBc in GOS, missed) | image -59.4 and -64.8 dBc, offset -69.1 and -71.6 dBc | image -65.4 and -70.4 dBc, offset -75.6 and -78.8 dBc | `make loop-model` |
+| Error after 2^28 samples in the loop model, median and worst of 8 seeds | gain 140 and 553 ppm, skew 73 and 466 ppm of Ts, offset 0.03 and 0.14 LSB | gain 126 and 716 ppm, offset 0.02 and 0.07 LSB | `make loop-model` |
+| Re-convergence after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual | gain 110.7 and 157.6 ms, skew 8.8 and 24.5 ms (2 seeds) | gain not back after 2^29 samples (1 seed) | `make reconverge RECONVERGE_SAMPLES=2^29` |
+| Worst time from an upset to a store word's copies agreeing (limit 256 cycles) | 37 cycles, 108 upsets | 37 cycles, 84 upsets | `make test` (`scrub_single`) |
+
+The loop model and the top level measure the spurs in the same way, on one
+16,384-point record of the frozen loops: with no mismatch at all, the worst
+image bin of such a record already reads -69.5 to -71.7 dBc from noise and
+quantization. The spur target is missed after two attempts, the first
+release's balance-block gears (-53 dBc) and the dwell schedule of this one.
+The design notes give the model's figures per gear and what limits them.
 
 Robustness, each case for 2^20 samples with the loops running from a
-converged set (`make test`, tests `robust_*`): the most estimator steps of any
-one coefficient (limit 4) and the cycles from the start of the condition to
-`alarm_irq` (limit 4,096).
+converged set (`make test`, tests `robust_*`): the most estimator writes to
+any one coefficient (limit 4 steps) and the cycles from the start of the
+condition to `alarm_irq` (limit 4,096).
 
-| Case | GOS steps | GOS alarm | GO steps | GO alarm |
+| Case | GOS writes | GOS alarm | GO writes | GO alarm |
 |---|---|---|---|---|
-| input removed | 1 | 106 | 1 | 72 |
+| input removed | 1 | 106 | 0 | 72 |
 | input removed, offsets of ±48 LSB | 1 | 89 | 0 | 70 |
-| over-range on 1 beat in 15 | 1 | 66 | 0 | 67 |
+| over-range on 1 beat in 15 | 0 | 66 | 1 | 67 |
 | over-range at random, 1 beat in 12 | 0 | 46 | 1 | 98 |
 | over-range in bursts of 100 beats every 1,500 | 0 | 50 | 0 | 22 |
-| lone tone at fs/4 | 1 | 40 | 0 | 36 |
+| lone tone at fs/4 | 0 | 40 | 0 | 36 |
 | clipping bursts | 0 | 67 | 0 | 17 |
 
-The GOS synthesis misses the converter clock by 0.07 ns before
-repair on the differentiator's first stage, and synthesis's own estimate of
-the layout meets it with 0.07 ns to spare. The layout, equivalence and
-gate-level figures of the release before this one are not repeated here,
-because those steps were not run again after the loop units were added.
+Synthesis and layout at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C)
+corners, on the integrated RTL before the last restructuring of the
+coefficient state's drop and lock checks (`make synth`, `make pnr`, whole
+blocks at full size with the eight SRAM macros, one config and SDC):
 
-Every test line in `dv/tests/*.list` passes in the simulator, and again in
-Verilator from a random initial state (`make test`). Lint and the
-elaboration check are clean for both variants (`make lint`, `make elab`).
-The mutant table holds 43 deliberate one-line faults: 39 are killed by their
-tests (`make mutants`), 2 are proved equivalent by eqy
-(`make mutant-proofs`), and 2 are waived with a reason in the table (see the
-known issues).
+| Result | GOS | GO | Measured by |
+|---|---|---|---|
+| Cells, area after synthesis (with the macros) | 197,492, 3.09 mm² | 77,445, 1.56 mm² | `make synth` |
+| Triplicated registers kept as three copies | 228 (7,743 flops) | 206 (6,231 flops) | `make synth` |
+| Worst setup slack before layout, slow corner, `adc_clk` 80 MHz / `sys_clk` 96 MHz | -0.09 ns (missed) / +0.77 ns | -0.09 ns (missed) / +1.00 ns | `make synth` |
+| Worst setup / hold slack after layout, slow corner, `adc_clk` | +3.62 / +0.21 ns | +4.23 / +0.27 ns | `make pnr` |
+| Worst setup / hold slack after layout, slow corner, `sys_clk` | +1.79 / +0.40 ns | +2.48 / +0.32 ns | `make pnr` |
+| Worst setup / hold slack after layout, fast corner, `adc_clk` | +8.60 / +0.13 ns | +8.67 / +0.16 ns | `make pnr` |
+| Worst setup / hold slack after layout, fast corner, `sys_clk` | +3.18 / +0.20 ns | +3.47 / +0.20 ns | `make pnr` |
+| Router DRC violations, unrouted nets, utilization | 0, 0, 43.6% | 0, 0, 40.1% | `make pnr` |
+| Synthesized netlist equal to the RTL | proved | proved | `make equiv` |
+| Routed netlist equal to the RTL | not run | proved | `make equiv EQ_NETLIST=routed` |
+| One top-level test on the synthesized netlist from X, control outputs known from reset on | pass | pass | `make gls` |
+
+The setup misses before layout are on the path from the coefficient state
+machines of the estimator into its step sequencer. The layout meets both
+clocks at both corners with margin.
+
+Every test line in `dv/tests/*.list` (218 runs over both variants) passes in
+the simulator, and again in Verilator from a random initial state, where the
+estimator's vote and step checkers are left out (see the known issues)
+(`make test`). Lint and the elaboration check are clean for both variants
+(`make lint`, `make elab`).
+
+| Check | Result | Measured by |
+|---|---|---|
+| Line and branch coverage of the RTL in Verilator (limit 90%) | lines 90.5%, branches 95.3% over both variants (GOS 91.5% and 96.0%, GO 89.4% and 94.4%) | `make coverage` |
+| Cover points of the verification plan | 59 of 60 hit; `c_skew_lock_loss` was added to since by a line of `lms_apb_restart` per loop type (see the known issues) | `make coverage` |
+| SymbiYosys proofs, each with its kind and depth in `doc/verification.rst` | 12 of 12 pass: the TMR vote, the store port, the scrubber and the step engine complete (k-induction), the FIFO and the bridge bounded (28 to 36 and 20 to 30 steps), and four cover runs | `make formal` |
+| Mutant table, 48 deliberate one-line faults | 42 killed by their tests, 3 proved equivalent by eqy (M036, M046, M053), M055 not yet proved, 2 waived with their reasons (M020, M042) | `make mutants`, `make mutant-proofs` |
