@@ -32,6 +32,14 @@ Targets missed
        record's noise floor at the image bins is already -69.5 to -71.7 dBc.
        Meeting the target needs a change of the skew decision or of the
        reference rule for s_0, not of the defaults.
+   * - no negative setup slack in the synthesis report
+     - missed by 0.09 ns at ``adc_clk`` in both variants (``make synth``),
+       on paths from the estimator's coefficient state machines into its step
+       sequencer, after two attempts (the datapath's differentiator stages
+       were rebalanced, and the drop and lock checks of the coefficient state
+       were shortened, the second not yet measured). The layout meets both
+       clocks at both corners, with 3.62 ns of setup slack at ``adc_clk`` in
+       GOS at the slow corner (``make pnr``).
    * - re-convergence after a step change of the mismatch
      - a +0.5% gain step after settling is under what the change block can
        see (about 1.1% at C = 1,024 and E = 176), so no gear drops and the
@@ -63,10 +71,13 @@ Checks not run
        A block released at the fill level before its last beat is written is
        not reached by any of them, since it needs a write side slower than the
        read side. Resets in mid-traffic are not part of the proofs.
-   * - layout, equivalence and gate-level simulation of this release
-     - ``make pnr``, ``make equiv`` and ``make gls`` were not run after the
-       estimator, the monitor and the scrubber were added. The figures in the
-       README for them are from the release before.
+   * - layout, equivalence and gate-level simulation of the last RTL
+     - ``make synth``, ``make pnr``, ``make equiv`` and ``make gls`` ran on
+       the integrated RTL before the last restructuring of the coefficient
+       state's drop and lock checks, which is meant to change no logic. They
+       were not run again after it. The routed GOS netlist was not proved
+       equal to the RTL (the proof took over 40 minutes in an earlier
+       release).
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.
