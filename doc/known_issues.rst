@@ -34,12 +34,13 @@ Targets missed
        reference rule for s_0, not of the defaults.
    * - no negative setup slack in the synthesis report
      - missed by 0.09 ns at ``adc_clk`` in both variants (``make synth``),
-       on paths from the estimator's coefficient state machines into its step
-       sequencer, after two attempts (the datapath's differentiator stages
-       were rebalanced, and the drop and lock checks of the coefficient state
-       were shortened, the second not yet measured). The layout meets both
-       clocks at both corners, with 3.62 ns of setup slack at ``adc_clk`` in
-       GOS at the slow corner (``make pnr``).
+       on paths from the estimator's coefficient state machines into their
+       own state and the step sequencer, after two attempts: the first
+       synthesis of the redesigned estimator missed by 0.71 ns (GOS) and 0.47
+       ns (GO), and shortening the drop and lock checks of the coefficient
+       state brought that to 0.09 ns. The layout meets both clocks at both
+       corners, with 3.62 ns of setup slack at ``adc_clk`` in GOS at the slow
+       corner (``make pnr``).
    * - re-convergence after a step change of the mismatch
      - a +0.5% gain step after settling is under what the change block can
        see (about 1.1% at C = 1,024 and E = 176), so no gear drops and the
@@ -71,13 +72,10 @@ Checks not run
        A block released at the fill level before its last beat is written is
        not reached by any of them, since it needs a write side slower than the
        read side. Resets in mid-traffic are not part of the proofs.
-   * - layout, equivalence and gate-level simulation of the last RTL
-     - ``make synth``, ``make pnr``, ``make equiv`` and ``make gls`` ran on
-       the integrated RTL before the last restructuring of the coefficient
-       state's drop and lock checks, which is meant to change no logic. They
-       were not run again after it. The routed GOS netlist was not proved
-       equal to the RTL (the proof took over 40 minutes in an earlier
-       release).
+   * - equivalence of the routed GOS netlist
+     - not run. ``make equiv`` proved both synthesized netlists and the
+       routed GO netlist equal to the RTL of this release, and the routed
+       GOS proof did not fit in the time left after its layout.
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.

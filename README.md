@@ -118,9 +118,8 @@ condition to `alarm_irq` (limit 4,096).
 | clipping bursts | 0 | 67 | 0 | 17 |
 
 Synthesis and layout at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C)
-corners, on the integrated RTL before the last restructuring of the
-coefficient state's drop and lock checks (`make synth`, `make pnr`, whole
-blocks at full size with the eight SRAM macros, one config and SDC):
+corners, on the RTL of this release (`make synth`, `make pnr`, whole blocks
+at full size with the eight SRAM macros, one config and SDC):
 
 | Result | GOS | GO | Measured by |
 |---|---|---|---|
