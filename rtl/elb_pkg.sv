@@ -550,7 +550,7 @@ package elb_pkg;
 
   localparam logic [31:0] ID_VALUE_GO = 32'h454C_4200;
   localparam logic [31:0] ID_VALUE_GOS = 32'h454C_4201;
-  localparam logic [31:0] VERSION_VALUE = 32'h0002_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Alarm bits, sticky in the system domain
   localparam int unsigned ALARM_OVERFLOW = 0;

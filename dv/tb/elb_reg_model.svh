@@ -173,7 +173,7 @@ class elb_reg_model;
   local function void build_map();
     add("ID", 12'h000, REG_RO, 1'b0, gos ? elb_pkg::ID_VALUE_GOS : elb_pkg::ID_VALUE_GO, '0,
         CHECK_NONE, 1'b0);
-    add("VERSION", 12'h004, REG_RO, 1'b0, 32'h0002_0000, '0, CHECK_NONE, 1'b0);
+    add("VERSION", 12'h004, REG_RO, 1'b0, 32'h0001_0000, '0, CHECK_NONE, 1'b0);
     add("ALARM", 12'h010, REG_W1C, 1'b0, 32'h0, TB_ALARM_BITS, CHECK_NONE, 1'b1);
     add("ALARM_MASK", 12'h014, REG_RW, 1'b0, TB_RESET_ALARM_MASK, TB_ALARM_BITS, CHECK_NONE, 1'b0);
     add("STATUS", 12'h018, REG_RO, 1'b0, 32'h0, '0, CHECK_NONE, 1'b1);
