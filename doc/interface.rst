@@ -46,72 +46,143 @@ Ports
    * - Port
      - Dir
      - Width
+     - Domain
      - Description
    * - ``adc_clk``
      - in
      - 1
+     - converter
      - converter clock, one beat per cycle
    * - ``adc_rst_n``
      - in
      - 1
-     - converter domain reset, active low
+     - converter
+     - converter domain reset, active low, asynchronous
    * - ``adc_sample``
      - in
      - 192
+     - converter
      - 16 samples, lane i in bits ``[12i+11:12i]``, two's complement
    * - ``adc_over_range``
      - in
      - 16
+     - converter
      - over-range flag of lane i in bit i
    * - ``adc_frame_sync``
      - in
      - 1
+     - converter
      - frame pulse from the payload timebase, marks the beat presented in the
        same cycle
    * - ``sys_clk``
      - in
      - 1
+     - system
      - system clock
    * - ``sys_rst_n``
      - in
      - 1
-     - system domain reset, active low
-   * - ``apb_*``
-     - 
-     - 
-     - APB4 slave: ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``,
-       ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``, ``prdata[31:0]``,
-       ``pready``, ``pslverr``
-   * - ``axis_tvalid``, ``axis_tready``
-     - out, in
+     - system
+     - system domain reset, active low, asynchronous
+   * - ``apb_psel``
+     - in
      - 1
-     - AXI4-Stream handshake
+     - system
+     - APB4 select
+   * - ``apb_penable``
+     - in
+     - 1
+     - system
+     - APB4 enable, high in the access phase
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - system
+     - 1 for a write, 0 for a read
+   * - ``apb_paddr``
+     - in
+     - 12
+     - system
+     - byte address, bits 1:0 ignored
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - system
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - system
+     - byte strobes of a write, bit i for ``pwdata[8i+7:8i]``
+   * - ``apb_pprot``
+     - in
+     - 3
+     - system
+     - protection type, accepted and ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - system
+     - read data, valid in the cycle in which ``apb_pready`` is high for a
+       read with ``apb_pslverr`` low
+   * - ``apb_pready``
+     - out
+     - 1
+     - system
+     - ends the access phase, low for wait states
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - system
+     - error response, valid while ``apb_pready`` is high
+   * - ``axis_tvalid``
+     - out
+     - 1
+     - system
+     - AXI4-Stream beat valid
+   * - ``axis_tready``
+     - in
+     - 1
+     - system
+     - AXI4-Stream beat accepted by the sink
    * - ``axis_tdata``
      - out
      - 256
-     - 16 corrected samples, lane i in bits ``[16i+15:16i]``
+     - system
+     - 16 corrected samples, lane i in bits ``[16i+15:16i]``, undefined while
+       ``axis_tvalid`` is low
    * - ``axis_tuser``
      - out
      - 1
+     - system
      - first beat of a block
    * - ``axis_tlast``
      - out
      - 1
+     - system
      - last beat of a block
    * - ``alarm_irq``
      - out
      - 1
+     - system
      - OR of the sticky alarms under the alarm mask, registered
    * - ``status``
      - out
      - 32
-     - status word, registered, layout under `Status word`_
+     - system
+     - the value of the ``STATUS`` register, registered
+
+The inputs of each domain are sampled on rising edges of its clock. The
+AXI4-Stream outputs, ``alarm_irq`` and ``status`` are driven from flops. The APB4 slave follows the AMBA APB
+protocol, and the AXI4-Stream master the AXI4-Stream protocol, with the rules
+given under `Register map`_ and `Stream`_.
 
 The sample port is sampled on every rising edge of ``adc_clk``. Lane i carries
 sample 16b + i of beat b, so lane 0 is the oldest, and it comes from
 sub-converter k = i mod 4. ``adc_sample`` and ``adc_over_range`` need no valid
 signal, because the converter delivers a beat every cycle. A beat is numbered
 by the ``adc_clk`` edge that sampled it.
+
 
 Number formats
 --------------
@@ -342,17 +413,47 @@ Register map
 ------------
 
 Addresses are byte addresses of 32-bit registers, and ``paddr[1:0]`` is
-ignored. ``pprot`` is accepted and ignored. A write with ``pstrb`` all zero to a
-writable register changes nothing, restarts nothing and completes normally.
-A write-one-to-clear register clears the bits that are set in ``pwdata`` and
-whose byte strobe is set.
+ignored. ``pprot`` is accepted and ignored. The access types are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Read
+     - Write
+   * - RO
+     - value
+     - returns ``pslverr``, changes nothing
+   * - RW
+     - value
+     - the bytes under ``pstrb`` are written
+   * - W1C
+     - value
+     - each bit written as 1 under its byte strobe is cleared, others kept
+   * - CLR
+     - value
+     - a field is cleared to 0 when its lowest bit is written as 1 under its
+       byte strobe, other written values change nothing
+
+A write with ``pstrb`` all zero to a writable register changes nothing,
+restarts nothing and completes normally. Bits that no field covers read 0,
+and writes to them are ignored.
 
 System registers complete in the first cycle of the access phase, with no wait
-state. Converter registers are carried to the converter domain by the register
-bridge, and ``pready`` stays low until the converter side has answered. A
-converter-side write lands in the store on one ``adc_clk`` edge after the
-access phase begins and before ``pready`` is returned. A read returns the value
-at one ``adc_clk`` edge in the same interval.
+state. A read returns the value before the ``sys_clk`` edge that ends the
+access, and a write takes effect on that edge. Converter registers are
+carried to the converter domain by the register bridge, and ``pready`` stays
+low until the converter side has answered. A converter-side write lands in the
+store on one ``adc_clk`` edge after the access phase begins and before
+``pready`` is returned. A read returns all 32 bits as they stood just before
+one ``adc_clk`` edge in the same interval, so a count that changes during the
+read (``DROP_COUNT``, ``SCRUB_COUNT``, the leaky counter in ``MON_STATUS``)
+can be read before or after that change, but never as a mix of the two.
+
+System registers take their reset values on ``sys_rst_n`` and keep their
+values through ``adc_rst_n``. Converter registers take their reset values on
+``adc_rst_n`` and keep their values through ``sys_rst_n``. ``ID`` and
+``VERSION`` are constants.
 
 .. list-table:: System registers
    :header-rows: 1
@@ -366,35 +467,32 @@ at one ``adc_clk`` edge in the same interval.
      - ``ID``
      - RO
      - 0x454C4201 (GOS), 0x454C4200 (GO)
-     - block identifier, bit 0 set when skew correction is present
+     - block identifier
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00020000
-     - register map version
+     - 0x00010000
+     - register map version, 1.0
    * - 0x010
      - ``ALARM``
      - W1C
      - 0
-     - sticky alarms, see `Alarms`_
+     - sticky alarms
    * - 0x014
      - ``ALARM_MASK``
      - RW
      - 0x00000FFF
-     - bit set enables that alarm onto ``alarm_irq``, bits 31:12 read 0
+     - alarm enables onto ``alarm_irq``
    * - 0x018
      - ``STATUS``
      - RO
-     - 
-     - the value of the ``status`` port
+     - 0
+     - status word, the value of the ``status`` port
    * - 0x01C
      - ``CONV_STATUS``
      - RO
      - 0
-     - last converter status copy: bits 1:0 frame state, bits 5:2 over-range
-       capture per sub-converter, bits 8:6 lock of the offset, gain and skew
-       loops, bit 9 monitor gate, bits 12:10 the dead-input, over-range rate
-       and fs/4 conditions, bit 13 any stuck bit, bit 14 any missing code
+     - last converter status copy
 
 .. list-table:: Converter registers
    :header-rows: 1
@@ -408,205 +506,341 @@ at one ``adc_clk`` edge in the same interval.
      - ``GAIN[k]``, k = 0..3
      - RW
      - 1048576
-     - gain g_k, bits 20:0
+     - gain g_k
    * - 0x110 + 4k
-     - ``OFFSET[k]``
+     - ``OFFSET[k]``, k = 0..3
      - RW
      - 0
-     - offset o_k, sign-extended to 32 bits
+     - offset o_k
    * - 0x120 + 4k
-     - ``SKEW[k]``
-     - RW, GOS only
+     - ``SKEW[k]``, k = 0..3
+     - RW
      - 0
-     - skew s_k, sign-extended to 32 bits
+     - skew s_k, GOS only
    * - 0x130 + 4k
-     - ``SNAP_GAIN[k]``
+     - ``SNAP_GAIN[k]``, k = 0..3
      - RW
      - 1048576
      - last-known-good snapshot of g_k
    * - 0x140 + 4k
-     - ``SNAP_OFFSET[k]``
+     - ``SNAP_OFFSET[k]``, k = 0..3
      - RW
      - 0
      - snapshot of o_k
    * - 0x150 + 4k
-     - ``SNAP_SKEW[k]``
-     - RW, GOS only
+     - ``SNAP_SKEW[k]``, k = 0..3
+     - RW
      - 0
-     - snapshot of s_k
+     - snapshot of s_k, GOS only
    * - 0x160
      - ``FRAME_CFG``
      - RW
      - 0x00010010
-     - bits 5:0 block length L, bits 31:16 blocks per frame M, bits 15:6
-       read 0 and are ignored
+     - block length and blocks per frame
    * - 0x164
      - ``LOOP_CTRL``
      - RW
      - 0
-     - bits 2:0 enable of the offset, gain and skew loops, bits 10:8 hold of
-       the same loops, other bits read 0 and are ignored. In GO bits 2 and 10
-       read 0 and are ignored
+     - loop enables and holds
    * - 0x168
      - ``LOOP_ACQ``
      - RW
      - 0x000D0C0C
-     - acquisition step exponent of the offset (bits 4:0), gain (bits 12:8)
-       and skew (bits 20:16) loops, each 12 to 20
+     - acquisition step exponents
    * - 0x16C
      - ``LOOP_TRACK``
      - RW
      - 0x00141414
-     - tracking step exponent, same layout, each 12 to 20
+     - tracking step exponents
    * - 0x170
      - ``LOCK_CFG``
      - RW
      - 0x10000410
-     - bits 7:0 lock block N_lock (2 to 255), bits 15:8 balance bound B
-       (0 to N_lock), bits 31:24 alternation count (2 to 255), bits 23:16
-       read 0 and are ignored
+     - lock rule
    * - 0x174
      - ``RUNAWAY_CFG``
      - RW
-     - 8
-     - bits 7:0 consecutive clamped steps that make a runaway (1 to 255),
-       bits 31:8 read 0 and are ignored
+     - 0x00000008
+     - runaway rule
    * - 0x178
      - ``MON_CFG``
      - RW
      - 0x00080C06
-     - bits 3:0 log2 of the short window (4 to 8), bits 11:8 log2 of the
-       long window (8 to 15), bits 23:16 clean windows of hold-off (1 to 255)
+     - monitor windows and hold-off
    * - 0x17C
      - ``MON_LEVEL``
      - RW
      - 0x00800010
-     - bits 10:0 dead-input level in LSB, bits 23:16 fs/4 ratio threshold
-       in units of 1/256 (1 to 255)
+     - dead-input level and fs/4 threshold
    * - 0x180
      - ``MON_OVR``
      - RW
      - 0xFFFF0003
-     - bits 7:0 over-range beats per short window that raise the gate
-       (1 to 255), bits 31:16 limit of the leaky over-range counter (1 to
-       65535)
+     - over-range rate rule
    * - 0x184
      - ``DWELL_CFG``
      - RW
      - 0x20040010
-     - dwell D of the offset (bits 9:0), gain (bits 19:10) and skew (bits
-       29:20) loops, each 1 to 1023, in steps. Gear g is held for D · 2^g
-       steps
+     - gear dwell of each loop type
    * - 0x188
      - ``CHANGE_CFG``
      - RW
      - 0x00B00400
-     - bits 11:0 change block length C (16 to 4095 steps), bits 27:16 change
-       bound E (1 to C - 1 steps)
+     - change detection block
    * - 0x18C
      - ``CENTRE_CFG``
      - RW
      - 0x08000800
-     - centring dead band of the gain set (bits 15:0) and of the skew set
-       (bits 31:16), in raw units of the coefficient. A dead band under
-       2 · 2^(20-a) lets the set swing by one common step every window
+     - centring dead bands
    * - 0x200
      - ``OVR_CAPTURE``
      - W1C
      - 0
-     - bit k set when a sample of sub-converter k was over range since the
-       bit was last cleared. A new over-range and a clear on the same edge
-       leave the bit set
+     - over-range capture
    * - 0x204
      - ``FRAME_STATUS``
      - RO
      - 0x00011000
-     - bits 1:0 aligner state (0 SEARCH, 1 CONFIRM, 2 LOCKED), bits 4:2
-       agreement count (4 while locked), bits 13:8 latched L, bits 31:16
-       latched M
+     - aligner state
    * - 0x208
      - ``DROP_COUNT``
      - RO
      - 0
-     - blocks dropped for lack of room, saturating at 65535
+     - blocks dropped for lack of room
    * - 0x20C
      - ``SCRUB_COUNT``
-     - RW
+     - CLR
      - 0
-     - bits 15:0 two-to-one corrections, bits 31:16 three-way recoveries,
-       each saturating at 65535. A write with bit 0 set (byte strobe 0)
-       clears the corrections, and one with bit 16 set (byte strobe 2) the
-       recoveries. Other written values change nothing. A clear and a count
-       on the same edge leave the count at zero
+     - scrubber counts
    * - 0x210
      - ``LOOP_SUMMARY``
      - RO
      - 0x00000008
-     - bits 2:0 lock of the offset, gain and skew loops, bit 3 monitor gate
+     - loop lock and gate
    * - 0x214
      - ``MON_STATUS``
      - RO
      - 0x00000008
-     - conditions of the last short window: bit 0 dead input, bit 1
-       over-range rate, bit 2 fs/4 tone. Bit 3 gate. Bits 7:4 stuck bit and
-       bits 11:8 missing code per sub-converter, from the last long window.
-       Bits 31:16 leaky over-range counter as it stands when read
+     - monitor conditions and flags
    * - 0x218
      - ``MON_STUCK01``
      - RO
      - 0
-     - stuck bits of sub-converter 0 (bits 11:0) and 1 (bits 27:16) from the
-       last long window
+     - stuck bits of sub-converters 0 and 1
    * - 0x21C
      - ``MON_STUCK23``
      - RO
      - 0
-     - the same for sub-converters 2 and 3
+     - stuck bits of sub-converters 2 and 3
    * - 0x220
      - ``MON_MISSING``
      - RO
      - 0
-     - missing codes of sub-converter k in bits 8k+7:8k, bit j for the code
-       whose three LSBs are j
+     - missing codes
    * - 0x240 + 4c
      - ``LOOP_STATE[c]``, c = 0..11
      - RO
-     - 0x00000C00 (offsets, gains 1 to 3), 0x00000D00 (skews 1 to 3), 0
-       (c = 4 and 8)
-     - loop state of coefficient c (offsets 0 to 3, gains 4 to 7, skews 8 to
-       11; in GO c = 8..11 are not mapped): bit 0 locked, bits 12:8 step
-       exponent in use, bits 23:16 alternation run, bits 31:24 clamp run.
-       g_0 and s_0 (c = 4 and 8) have no loop state and read 0
+     - 0x00000C00 (offset), 0x00000C00 (gain), 0x00000D00 (skew),
+       0 (reference)
+     - loop state of coefficient c
    * - 0x280 + 4c
      - ``LOOP_GEAR[c]``, c = 0..11
      - RO
      - 0
-     - gear of coefficient c (bits 3:0), drop count (bits 7:4), dwell count
-       (bits 29:12). Mapped like ``LOOP_STATE``, and c = 4 and 8 read 0
+     - gear of coefficient c
+
+Coefficient c of ``LOOP_STATE[c]`` and ``LOOP_GEAR[c]`` is an offset for
+c = 0..3, a gain for c = 4..7 and a skew for c = 8..11, sub-converter c mod 4.
+The reset column names them by kind, and a reference is g_0 or s_0 (c = 4 and
+8), which has no loop state and reads 0. In GO the ``SKEW``, ``SNAP_SKEW``,
+``LOOP_STATE`` and ``LOOP_GEAR`` addresses of the skews (c = 8..11) are not
+mapped.
+
+Register fields
+~~~~~~~~~~~~~~~
+
+Field values are unsigned unless the table says signed. A signed field reads
+sign-extended to bit 31.
+
+============= ===== ============= ====== ============== =========================================
+Register      Bits  Field         Access Reset          Description
+============= ===== ============= ====== ============== =========================================
+ID            31:8  NAME          RO     0x454C42       "ELB" in ASCII
+ID            0     SKEW          RO     1 (GOS),       1 when skew correction is present
+                                         0 (GO)
+VERSION       31:16 MAJOR         RO     1              major version
+VERSION       15:0  MINOR         RO     0              minor version
+ALARM         0     OVERFLOW      W1C    0              a block was dropped for lack of room
+ALARM         1     UNDERFLOW     W1C    0              a released block ran out of data
+ALARM         2     FRAME         W1C    0              lock was lost to a moved or missing pulse
+ALARM         3     OVER_RANGE    W1C    0              a beat had any over-range bit set
+ALARM         4     DEAD          W1C    0              a short window met the dead-input
+                                                        condition
+ALARM         5     OVR_RATE      W1C    0              a short window met the over-range rate
+                                                        condition
+ALARM         6     FS4           W1C    0              a short window met the fs/4 condition
+ALARM         7     STUCK         W1C    0              a long window ended with any stuck bit
+ALARM         8     MISSING       W1C    0              a long window ended with any missing code
+ALARM         9     RUNAWAY       W1C    0              a coefficient was restored from its
+                                                        snapshot after a runaway
+ALARM         10    TMR           W1C    0              the scrubber found a word whose three
+                                                        copies all differ
+ALARM         11    DROP          W1C    0              a change block ended with its net movement
+                                                        beyond the change bound
+ALARM_MASK    11:0  ENABLE        RW     0xFFF          bit i enables ``ALARM`` bit i
+STATUS        6:0   LEVEL         RO     0              FIFO level seen by the read side, 0 to 64
+STATUS        7     OVERFLOW      RO     0              ``ALARM`` overflow bit
+STATUS        8     UNDERFLOW     RO     0              ``ALARM`` underflow bit
+STATUS        9     FRAME_LOCK    RO     0              frame locked
+STATUS        10    CONV_READY    RO     0              converter domain out of reset and linked
+                                                        to the system side
+STATUS        11    STREAM_ACTIVE RO     0              the read side is inside a released block
+STATUS        14:12 LOOP_LOCK     RO     0              lock of the offset, gain and skew loops
+STATUS        15    GATE          RO     0              monitor gate
+STATUS        19:16 OVER_RANGE    RO     0              over-range capture, bit k for
+                                                        sub-converter k
+STATUS        20    DEAD          RO     0              dead-input condition of the last short
+                                                        window
+STATUS        21    OVR_RATE      RO     0              over-range rate condition of the last
+                                                        short window
+STATUS        22    FS4           RO     0              fs/4 condition of the last short window
+STATUS        23    STUCK         RO     0              any stuck bit in the last long window
+STATUS        24    MISSING       RO     0              any missing code in the last long window
+CONV_STATUS   1:0   FRAME         RO     0              aligner state, as in ``FRAME_STATUS``
+CONV_STATUS   5:2   OVER_RANGE    RO     0              over-range capture per sub-converter
+CONV_STATUS   8:6   LOOP_LOCK     RO     0              lock of the offset, gain and skew loops
+CONV_STATUS   9     GATE          RO     0              monitor gate
+CONV_STATUS   10    DEAD          RO     0              dead-input condition
+CONV_STATUS   11    OVR_RATE      RO     0              over-range rate condition
+CONV_STATUS   12    FS4           RO     0              fs/4 condition
+CONV_STATUS   13    STUCK         RO     0              any stuck bit
+CONV_STATUS   14    MISSING       RO     0              any missing code
+GAIN          20:0  VALUE         RW     1048576        g_k, 985662 to 1111490
+OFFSET        31:0  VALUE         RW     0              o_k, signed, -32768 to 32768
+SKEW          31:0  VALUE         RW     0              s_k, signed, -20971 to 20971
+SNAP_GAIN     20:0  VALUE         RW     1048576        snapshot of g_k, range of g_k
+SNAP_OFFSET   31:0  VALUE         RW     0              snapshot of o_k, signed, range of o_k
+SNAP_SKEW     31:0  VALUE         RW     0              snapshot of s_k, signed, range of s_k
+FRAME_CFG     5:0   LENGTH        RW     16             block length L, 1 to 32 beats
+FRAME_CFG     31:16 BLOCKS        RW     1              blocks per frame M, 1 to 65535
+LOOP_CTRL     2:0   ENABLE        RW     0              enable of the offset, gain and skew
+                                                        loops, bit 2 reads 0 in GO
+LOOP_CTRL     10:8  HOLD          RW     0              hold of the same loops, bit 10 reads 0
+                                                        in GO
+LOOP_ACQ      4:0   OFFSET        RW     12             acquisition exponent a of the offsets,
+                                                        12 to 20
+LOOP_ACQ      12:8  GAIN          RW     12             the same for the gains
+LOOP_ACQ      20:16 SKEW          RW     13             the same for the skews
+LOOP_TRACK    4:0   OFFSET        RW     20             tracking exponent t of the offsets,
+                                                        12 to 20
+LOOP_TRACK    12:8  GAIN          RW     20             the same for the gains
+LOOP_TRACK    20:16 SKEW          RW     20             the same for the skews
+LOCK_CFG      7:0   STEPS         RW     16             lock block N_lock, 2 to 255 steps
+LOCK_CFG      15:8  BALANCE       RW     4              balance bound B, 0 to N_lock steps
+LOCK_CFG      31:24 ALTERNATION   RW     16             alternation count, 2 to 255 steps
+RUNAWAY_CFG   7:0   STEPS         RW     8              consecutive clamped steps that make a
+                                                        runaway, 1 to 255
+MON_CFG       3:0   SHORT         RW     6              log2 of the short window w, 4 to 8
+MON_CFG       11:8  LONG          RW     12             log2 of the long window l, 8 to 15
+MON_CFG       23:16 HOLDOFF       RW     8              clean windows of hold-off, 1 to 255
+MON_LEVEL     10:0  DEAD          RW     16             dead-input level D in LSB, 0 to 2047
+MON_LEVEL     23:16 FS4           RW     128            fs/4 ratio threshold r in 1/256, 1 to 255
+MON_OVR       7:0   COUNT         RW     3              over-range beats per short window that
+                                                        raise the gate, 1 to 255
+MON_OVR       31:16 LIMIT         RW     65535          limit of the leaky over-range counter,
+                                                        1 to 65535
+DWELL_CFG     9:0   OFFSET        RW     16             dwell D of the offsets, 1 to 1023 steps
+DWELL_CFG     19:10 GAIN          RW     256            the same for the gains
+DWELL_CFG     29:20 SKEW          RW     512            the same for the skews
+CHANGE_CFG    11:0  LENGTH        RW     1024           change block length C, 16 to 4095 steps
+CHANGE_CFG    27:16 BOUND         RW     176            change bound E, 1 to C - 1 steps
+CENTRE_CFG    15:0  GAIN          RW     2048           dead band of the gain set, raw units
+CENTRE_CFG    31:16 SKEW          RW     2048           dead band of the skew set, raw units
+OVR_CAPTURE   3:0   OVER_RANGE    W1C    0              bit k set when a sample of sub-converter
+                                                        k was over range
+FRAME_STATUS  1:0   STATE         RO     0              0 SEARCH, 1 CONFIRM, 2 LOCKED
+FRAME_STATUS  4:2   COUNT         RO     0              agreement count, 4 while locked
+FRAME_STATUS  13:8  LENGTH        RO     16             latched L
+FRAME_STATUS  31:16 BLOCKS        RO     1              latched M
+DROP_COUNT    15:0  COUNT         RO     0              blocks dropped for lack of room,
+                                                        saturating at 65535
+SCRUB_COUNT   15:0  CORRECTIONS   CLR    0              two-to-one corrections, saturating at
+                                                        65535
+SCRUB_COUNT   31:16 RECOVERIES    CLR    0              three-way recoveries, saturating at
+                                                        65535
+LOOP_SUMMARY  2:0   LOCK          RO     0              lock of the offset, gain and skew loops
+LOOP_SUMMARY  3     GATE          RO     1              monitor gate
+MON_STATUS    0     DEAD          RO     0              dead-input condition of the last short
+                                                        window
+MON_STATUS    1     OVR_RATE      RO     0              over-range rate condition, the same
+MON_STATUS    2     FS4           RO     0              fs/4 condition, the same
+MON_STATUS    3     GATE          RO     1              monitor gate
+MON_STATUS    7:4   STUCK         RO     0              any stuck bit of sub-converter k in bit
+                                                        4 + k, last long window
+MON_STATUS    11:8  MISSING       RO     0              any missing code of sub-converter k in
+                                                        bit 8 + k, last long window
+MON_STATUS    31:16 LEAKY         RO     0              leaky over-range counter
+MON_STUCK01   11:0  SUB0          RO     0              stuck bits of sub-converter 0, last long
+                                                        window
+MON_STUCK01   27:16 SUB1          RO     0              the same for sub-converter 1
+MON_STUCK23   11:0  SUB2          RO     0              the same for sub-converter 2
+MON_STUCK23   27:16 SUB3          RO     0              the same for sub-converter 3
+MON_MISSING   7:0   SUB0          RO     0              missing codes of sub-converter 0, bit j
+                                                        for the three LSBs equal to j
+MON_MISSING   15:8  SUB1          RO     0              the same for sub-converter 1
+MON_MISSING   23:16 SUB2          RO     0              the same for sub-converter 2
+MON_MISSING   31:24 SUB3          RO     0              the same for sub-converter 3
+LOOP_STATE    0     LOCKED        RO     0              coefficient state is LOCKED
+LOOP_STATE    12:8  EXPONENT      RO     12 (offset),   step exponent in use, 0 for a reference
+                                         12 (gain),
+                                         13 (skew),
+                                         0 (reference)
+LOOP_STATE    23:16 ALTERNATION   RO     0              alternation run
+LOOP_STATE    31:24 CLAMP         RO     0              clamp run
+LOOP_GEAR     3:0   GEAR          RO     0              gear
+LOOP_GEAR     7:4   DROPS         RO     0              drop count, saturating at 15
+LOOP_GEAR     29:12 DWELL         RO     0              dwell count
+============= ===== ============= ====== ============== =========================================
+
+The reset value of ``LOOP_STATE[c]`` shows the acquisition exponent of its
+loop type. The defaults of ``LOOP_ACQ``, ``LOOP_TRACK``, ``LOCK_CFG``,
+``DWELL_CFG``, ``CHANGE_CFG`` and ``CENTRE_CFG`` were chosen with the NumPy
+loop model (``dv/model/loop_model.py``). A ``CENTRE_CFG`` dead band under
+2 · 2^(20-a) lets the set swing by one common step every window. The
+``sw/elb_tiadc_regs.h`` header gives every register's offset and reset value
+and every field's shift and mask under the names of this table
+(``ELB_<register>_<field>_SHIFT`` and ``_MASK``), and ``make lint`` checks it
+against this page.
+
+Writes, checks and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write to a converter register with partial byte strobes is merged with the
 current value (in the 32-bit form a read returns) at the converter-side write
 cycle, and the merged value is then checked. Coefficient and snapshot values
 are checked against the clamps in `Number formats`_: gain as an unsigned
-32-bit number, offset and skew as signed 32-bit numbers. ``FRAME_CFG`` needs
-1 ≤ L ≤ 32 and M ≥ 1. The loop and monitor words need every field inside
-the range given in its row. Bits that a row does not name as a field are
-ignored: they are stored as 0 and read 0, whatever was written. ``LOCK_CFG``
-also needs B ≤ N_lock, and ``CHANGE_CFG`` needs E < C. Note that with an odd
-N_lock and B = 0 no lock block can pass. In GO the skew fields of
-``LOOP_ACQ``, ``LOOP_TRACK``, ``DWELL_CFG`` and ``CENTRE_CFG`` are stored and
-checked as in GOS and have no effect. A ``MON_OVR`` count
-above the short window's length never trips by itself, and the leaky level
-still does. The reset value of ``LOOP_STATE[c]`` shows the acquisition exponent of its
-loop type, 12 for offsets and gains and 13 for skews. The defaults of
-``LOOP_ACQ``, ``LOOP_TRACK``, ``LOCK_CFG``, ``DWELL_CFG``, ``CHANGE_CFG`` and
-``CENTRE_CFG`` were chosen with the NumPy loop
-model (``dv/model/loop_model.py``).
+32-bit number, offset and skew as signed 32-bit numbers, so a merged offset
+whose upper bytes do not sign-extend bit 16 is out of range. ``FRAME_CFG``
+needs 1 ≤ L ≤ 32 and M ≥ 1. The loop and monitor words need every field inside
+the range given in its row, checked on the merged value before the bits that
+no field covers are dropped. ``LOCK_CFG`` also needs B ≤ N_lock, and
+``CHANGE_CFG`` needs E < C. Note that with an odd N_lock and B = 0 no lock
+block can pass. ``LOOP_CTRL`` and ``CENTRE_CFG`` accept any value. In GO the
+skew fields of ``LOOP_ACQ``, ``LOOP_TRACK``, ``DWELL_CFG`` and ``CENTRE_CFG``
+are stored and checked as in GOS and have no effect. A ``MON_OVR`` count above
+the short window's length never trips by itself, and the leaky level still
+does.
+
+A write lands whatever the loops, the aligner or the monitor are doing. A
+coefficient written while its loop type is disabled or held keeps the written
+value, and its loop state returns to reset as for any APB write of it (see
+`Loop state`_). A write of a register with the value it already holds is a
+write like any other: it restarts what a write restarts.
 
 The access returns ``pslverr`` with no change anywhere in these cases:
 
-* an address that is not in the tables (in GO, the skew and skew snapshot
-  addresses too)
+* an address that is not in the tables (in GO, the skew addresses named
+  above too)
 * a write to a read-only register
 * a merged value outside its clamp or legal range
 * a converter-side access that starts while the converter domain is in reset
@@ -620,110 +854,63 @@ Note that a ``FRAME_CFG`` write restarts frame alignment as described under
 
 Four writers share the store's single write port, in this priority order:
 three-way recovery by the scrubber, APB writes through the register bridge,
-estimator steps, and scrub rewrites. An APB write that loses to a recovery
-is made on the next edge, so it lands after the recovery. An estimator write
-that loses to a write of the same word is dropped, and one that loses to a
-write of another word is made on a later edge, as described under
-`Estimator`_. A scrub rewrite that loses is dropped.
+estimator steps and snapshots, and scrub rewrites. At most one write lands on
+an edge. An APB write that loses to a recovery is made on the next edge, so
+it lands after the recovery. An estimator write that loses to a write of the
+same word is dropped, and one that loses to a write of another word is made
+on a later edge, as described under `Estimator`_. A scrub rewrite that loses
+is dropped and the word is visited again on the next pass.
+
+Counts and captures
+~~~~~~~~~~~~~~~~~~~
+
+``DROP_COUNT`` and the two fields of ``SCRUB_COUNT`` stop at 65535 and stay
+there until cleared (``SCRUB_COUNT``) or until a converter reset. A clear of a
+``SCRUB_COUNT`` field and a count of the same field on one edge leave it at
+0, so that count is lost. Clearing one field never changes the other. The
+leaky counter in ``MON_STATUS`` is read as it stands.
+
+An ``OVR_CAPTURE`` bit is set by any over-range sample of its sub-converter
+and stays set until it is cleared. A new over-range and a clear of the same
+bit on one edge leave the bit set.
 
 Alarms
 ------
 
-.. list-table::
-   :header-rows: 1
+Each ``ALARM`` bit is set by its event and stays set until it is cleared by a
+write of 1 under its byte strobe (bits 7:0 under ``pstrb[0]``, bits 11:8
+under ``pstrb[1]``). Converter-side events (every alarm but underflow) reach
+the system domain through a status copy that is repeated continuously.
+Several events of one kind between two copies raise the alarm once, and never
+zero times. A set and a write-one-to-clear of the same alarm bit in one cycle
+leave it set. A reset of either domain raises no alarm by itself.
 
-   * - Bit
-     - Alarm
-     - Raised when
-   * - 0
-     - overflow
-     - a block was dropped for lack of room
-   * - 1
-     - underflow
-     - a released block ran out of data
-   * - 2
-     - frame
-     - lock was lost to a moved or missing pulse
-   * - 3
-     - over-range
-     - a beat had any over-range bit set
-   * - 4
-     - dead input
-     - a short window met the dead-input condition
-   * - 5
-     - over-range rate
-     - a short window met the over-range rate condition
-   * - 6
-     - fs/4 tone
-     - a short window met the fs/4 condition
-   * - 7
-     - stuck bit
-     - a long window ended with any stuck bit
-   * - 8
-     - missing code
-     - a long window ended with any missing code
-   * - 9
-     - runaway
-     - a coefficient was restored from its snapshot after a runaway
-   * - 10
-     - TMR
-     - the scrubber found a word whose three copies all differ
-   * - 11
-     - drop
-     - a coefficient's change block ended with its net movement beyond the
-       change bound
-
-Converter-side events (every alarm but underflow) reach the system domain
-through a status copy that is repeated continuously. Several events of one
-kind between two copies raise the alarm once, and never zero times. A set and a
-write-one-to-clear of the same alarm bit in one cycle leave it set.
-``alarm_irq`` is the OR of ``ALARM & ALARM_MASK``, registered. A reset of
-either domain raises no alarm by itself.
+``ALARM`` bits are set whatever the mask. ``alarm_irq`` is the OR of
+``ALARM & ALARM_MASK``, registered, so it follows a change of either register
+one ``sys_clk`` edge later. Setting a mask bit while its alarm is pending
+raises ``alarm_irq`` on the edge after the write, and clearing it drops
+``alarm_irq`` the same way if no other enabled alarm is set.
 
 Status word
 -----------
 
-.. list-table::
-   :header-rows: 1
+The ``status`` port and the ``STATUS`` register carry the same value, whose
+fields are listed under `Register fields`_. The frame lock, loop, monitor and
+over-range fields come from the latest status copy, so they lag the converter
+domain by a few cycles of each clock. ``CONV_STATUS`` holds the same copy.
+Until the first copy after a system reset arrives they read 0, which shows
+the gate down although it starts up. While the converter domain is in reset
+they keep the last copy received. ``LEVEL``, ``UNDERFLOW``, ``OVERFLOW``,
+``CONV_READY`` and ``STREAM_ACTIVE`` are system-side values, one ``sys_clk``
+cycle old.
 
-   * - Bits
-     - Field
-   * - 6:0
-     - FIFO level seen by the read side, 0 to 64
-   * - 7
-     - ``ALARM`` overflow bit
-   * - 8
-     - ``ALARM`` underflow bit
-   * - 9
-     - frame locked
-   * - 10
-     - converter domain ready: out of reset and linked to the system side
-   * - 11
-     - stream active: the read side is inside a released block
-   * - 14:12
-     - lock of the offset, gain and skew loops
-   * - 15
-     - monitor gate
-   * - 19:16
-     - over-range capture per sub-converter
-   * - 22:20
-     - dead-input, over-range rate and fs/4 conditions of the last short
-       window
-   * - 23
-     - any stuck bit in the last long window
-   * - 24
-     - any missing code in the last long window
-   * - 31:25
-     - 0
-
-The frame lock, loop, monitor and over-range fields come from the latest status copy, so
-they lag the converter domain by a few cycles of each clock. Until the first
-copy after a system reset arrives they read 0, which shows the gate down
-although it starts up. While the
-converter domain is in reset they keep the last copy received.
 
 Resets
 ------
+
+A reset of one domain alone has these effects. Each reset acts as soon as its
+pin falls, and the logic of its domain leaves reset on the second rising edge
+of its clock after the pin rises.
 
 .. list-table::
    :header-rows: 1
@@ -733,17 +920,25 @@ Resets
      - System side
    * - ``adc_rst_n`` alone
      - every converter register and coefficient returns to its reset value,
-       frame lock is lost
+       the loop states to reset, the aligner to SEARCH and the monitor gate up.
+       Beats sampled while the domain is in reset are not corrected, not
+       written to the FIFO and not counted anywhere
      - the FIFO is emptied. A beat that ``axis_tvalid`` is presenting stays
        until ``axis_tready`` takes it, and the rest of that block is
-       discarded, so the block ends without ``axis_tlast``. Converter-side
-       APB accesses return ``pslverr``. No alarm is raised
+       discarded, so the block ends without ``axis_tlast``. ``CONV_READY``
+       falls. Converter-side APB accesses return ``pslverr``. System
+       registers, ``alarm_irq`` and the status copy are kept, and no alarm is
+       raised
    * - ``sys_rst_n`` alone
-     - coefficients, configuration and frame lock are kept. Writing into the
-       FIFO stops, and resumes at the first frame start after the system side
-       is back
+     - coefficients, configuration, counts, loop states and frame lock are
+       kept, and the loops keep running. Writing into the FIFO stops, and
+       resumes at the first frame start after the system side is back. The
+       blocks not written meanwhile are not counted in ``DROP_COUNT``
      - system registers return to their reset values, the FIFO is empty,
-       ``axis_tvalid`` is low, and no APB transfer completes
+       ``axis_tvalid``, ``axis_tuser``, ``axis_tlast`` and ``alarm_irq`` are
+       low, ``status`` reads 0, and no APB transfer completes. An APB access
+       that is in progress waits, with ``apb_pready`` low, until the domain
+       is out of reset and the access can be answered
 
 After a converter reset, the aligner ignores the frame pulses of every beat
 sampled before its reset ended, which are the beats sampled while
@@ -755,17 +950,26 @@ The two FIFO sides restart together. Each side, while or after it was in
 reset, waits until the other side has acknowledged that its own pointers are
 cleared, so this also holds for a reset pulse shorter than a synchronizer
 delay. After a converter reset, the first block on the stream starts with
-``axis_tuser`` at a frame start after lock has been regained.
+``axis_tuser`` at a frame start after lock has been regained. After a system
+reset, it starts at a frame start after the FIFO sides have linked up
+again.
 
 The register bridge follows the same rule. After ``sys_rst_n``, no
 converter-side access starts until the converter side has confirmed that any
-access from before the reset has ended. A converter-side write that was in
-flight when ``sys_rst_n`` asserted is either performed in full or not at all.
-After ``adc_rst_n``, converter-side accesses return ``pslverr`` until the
-converter side is back and linked. An access in the first cycle after either
-reset ends therefore completes, possibly after wait states, with a defined
-result: a system register access behaves normally, and a converter register
-access either succeeds or returns ``pslverr`` with no change.
+access from before the reset has ended, and the access waits with
+``apb_pready`` low meanwhile. A converter-side write that was in flight when
+``sys_rst_n`` asserted is either performed in full or not at all. After
+``adc_rst_n``, converter-side accesses return ``pslverr`` until the converter
+side is back and linked, and ``CONV_READY`` rises when they are served again.
+An access in the first cycle after either reset ends therefore completes,
+possibly after wait states, with a defined result: a system register access
+behaves normally, and a converter register access either succeeds or returns
+``pslverr`` with no change. Software that must not see ``pslverr`` waits for
+``CONV_READY``.
+
+A reset of one copy of the reset synchronizers is covered under
+`Protected state`_.
+
 
 Protected state
 ---------------
