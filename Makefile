@@ -38,6 +38,7 @@ LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/l
              $(BUILD)/lint/slang-tb.log
 
 lint: $(LINT_LOGS)
+	python3 sw/check_header.py
 	@echo "lint passed: $(notdir $^)"
 
 $(BUILD)/lint/verilator-%.log: FORCE

@@ -496,7 +496,7 @@ class Recovery {
     for (int t = 1; t < types_; t++) {
       Watch& watch = watches_[t];
       const double value = std::fabs(error[t][options_.step_sub]);
-      const Loop loop{(state[t] & ELB_LOOP_STATE_LOCKED) != 0,
+      const Loop loop{(state[t] & ELB_LOOP_STATE_LOCKED_MASK) != 0,
                       (gear[t] & ELB_LOOP_GEAR_GEAR_MASK) >> ELB_LOOP_GEAR_GEAR_SHIFT,
                       (gear[t] & ELB_LOOP_GEAR_DROPS_MASK) >> ELB_LOOP_GEAR_DROPS_SHIFT};
       if (!after) {
@@ -668,17 +668,17 @@ int main(int argc, char** argv) {
   bench.run_adc(16);
 
   const uint32_t id = bench.read(ELB_ID);
-  if (id != (gos ? ELB_ID_VALUE_GOS : ELB_ID_VALUE_GO))
+  if (id != (gos ? ELB_ID_RESET_GOS : ELB_ID_RESET_GO))
     fail("ID reads 0x%08X, not the %s value", id, options.variant.c_str());
-  for (int tries = 0; !(bench.read(ELB_STATUS) & ELB_STATUS_CONV_READY); tries++)
+  for (int tries = 0; !(bench.read(ELB_STATUS) & ELB_STATUS_CONV_READY_MASK); tries++)
     if (tries > 1000) fail("converter domain never ready");
 
   bench.write(ELB_FRAME_CFG, ELB_FRAME_CFG_VALUE(kBlockLen, kBlocks));
   uint32_t enable = 0;
   uint32_t hold = 0;
   for (int t = 0; options.loops && t < types; t++) {
-    enable |= ELB_LOOP_CTRL_ENABLE(t);
-    hold |= ELB_LOOP_CTRL_HOLD(t);
+    enable |= 1u << (ELB_LOOP_CTRL_ENABLE_SHIFT + t);
+    hold |= 1u << (ELB_LOOP_CTRL_HOLD_SHIFT + t);
   }
   bench.write(ELB_LOOP_CTRL, enable);
 
@@ -798,7 +798,7 @@ int main(int argc, char** argv) {
               seconds, bench.adc_edges() / seconds);
 
   const bool back = !recovery || recovery->report();
-  if (alarm & (ELB_ALARM_OVERFLOW | ELB_ALARM_UNDERFLOW | ELB_ALARM_FRAME))
+  if (alarm & (ELB_ALARM_OVERFLOW_MASK | ELB_ALARM_UNDERFLOW_MASK | ELB_ALARM_FRAME_MASK))
     fail("stream alarm raised (ALARM 0x%03X)", alarm);
   if (drops != 0) fail("%u blocks dropped", drops);
   if (bench.framing_errors() != 0) fail("%" PRIu64 " beats out of block order", bench.framing_errors());
