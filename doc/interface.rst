@@ -1175,6 +1175,10 @@ port:
 A snapshot that is due (below) is written in the next cycle of the same
 decision slot. It copies the coefficient's voted value in that cycle into
 the coefficient's snapshot word, and it follows the same arbitration rule.
+So an APB write of the snapshot word that lands on the snapshot's edge wins,
+and the snapshot is dropped. An APB write of the coefficient itself on that
+edge makes the snapshot wait one edge and copy the value that APB wrote,
+although the write has returned the coefficient's state to reset.
 
 Common centring
 ~~~~~~~~~~~~~~~
@@ -1182,8 +1186,9 @@ Common centring
 The deviation of the gain set is Σ_k (g_k - 1048576) and that of the skew set
 Σ_k s_k, over k = 0..3, from the voted words as they stand in the cycle after
 edge C. Both are registered on edge C + 1 with the close, so they are the
-values before any slot of the sequence. If the deviation of a type is above
-its dead band (``CENTRE_CFG``), every centring slot of that type steps down;
+values before any slot of the sequence. The dead band is read from
+``CENTRE_CFG`` in the same cycle. If the deviation of a type is above
+its dead band, every centring slot of that type steps down;
 if it is below minus the dead band, every centring slot steps up; otherwise
 its centring slots write nothing. The centring slots of a type also write
 nothing in a window when, in the values registered on edge C + 1, any
