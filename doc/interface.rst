@@ -1169,7 +1169,9 @@ port:
   ends. The same holds for a snapshot cycle.
 * arbitration: if a higher-priority writer wins the port in the slot's cycle
   and writes the same word, the step is dropped and the slot ends with no
-  state change. If it writes another word, the slot waits and tries again on
+  state change. A dropped step raises no alarm, makes no snapshot due and
+  is never a runaway. After a recovery the loop state stays as it was, and
+  after an APB write it returns to reset as for any APB write. If it writes another word, the slot waits and tries again on
   the next cycle, with a fresh read.
 
 A snapshot that is due (below) is written in the next cycle of the same
