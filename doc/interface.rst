@@ -183,7 +183,6 @@ sub-converter k = i mod 4. ``adc_sample`` and ``adc_over_range`` need no valid
 signal, because the converter delivers a beat every cycle. A beat is numbered
 by the ``adc_clk`` edge that sampled it.
 
-
 Number formats
 --------------
 
@@ -904,7 +903,6 @@ they keep the last copy received. ``LEVEL``, ``UNDERFLOW``, ``OVERFLOW``,
 ``CONV_READY`` and ``STREAM_ACTIVE`` are system-side values, one ``sys_clk``
 cycle old.
 
-
 Resets
 ------
 
@@ -969,7 +967,6 @@ behaves normally, and a converter register access either succeeds or returns
 
 A reset of one copy of the reset synchronizers is covered under
 `Protected state`_.
-
 
 Protected state
 ---------------
