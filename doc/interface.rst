@@ -449,10 +449,12 @@ one ``adc_clk`` edge in the same interval, so a count that changes during the
 read (``DROP_COUNT``, ``SCRUB_COUNT``, the leaky counter in ``MON_STATUS``)
 can be read before or after that change, but never as a mix of the two.
 
-System registers take their reset values on ``sys_rst_n`` and keep their
-values through ``adc_rst_n``. Converter registers take their reset values on
-``adc_rst_n`` and keep their values through ``sys_rst_n``. ``ID`` and
-``VERSION`` are constants.
+System registers take their reset values on ``sys_rst_n``, and a converter
+reset leaves ``ALARM`` and ``ALARM_MASK`` as they are. ``STATUS`` and
+``CONV_STATUS`` show the converter side as described under `Status word`_ and
+`Resets`_. Converter registers take their reset values on ``adc_rst_n`` and
+keep their values through ``sys_rst_n``. ``ID`` and ``VERSION`` are
+constants.
 
 .. list-table:: System registers
    :header-rows: 1
