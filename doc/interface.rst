@@ -408,6 +408,46 @@ first beat. The first block after lock starts at the beat that declared lock.
 A block cut short by a converter reset ends without ``axis_tlast``, as stated
 under `Resets`_.
 
+Performance targets
+-------------------
+
+The block must meet the targets below. The test input for convergence and
+spurs is a multitone of tones spread over 0.05 to 0.45 fs at -6 dBFS
+composite peak, with random mismatches of up to ±3% gain, ±48 LSB offset and
+±1% of Ts skew per sub-converter, noise and 12-bit quantization, and every
+register at its reset value except ``FRAME_CFG`` and ``LOOP_CTRL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+   * - input-to-FIFO latency
+     - at most 14 ``adc_clk`` cycles, a constant of each variant (see
+       `Latency`_)
+   * - correction error
+     - every output sample within 1 LSB of a floating-point correction with
+       the same coefficients
+   * - lock
+     - every enabled loop type locked within 2^21 samples
+   * - interleaving spurs (GOS)
+     - at or below -66 dBc on a 16,384-point FFT of the output after 2^28
+       samples. An image spur is measured against the tone that produces it,
+       and an offset spur at a multiple of fs/4 against the total signal
+       power
+   * - robustness
+     - with the input removed, over-range on more than 1 beat in 16, or a
+       lone tone at fs/4, no coefficient moves by more than 4 steps in 2^20
+       samples, and the matching alarm is set within 4,096 ``adc_clk``
+       cycles of the condition starting
+   * - scrub
+     - every protected word's three copies agree again within 256 ``adc_clk``
+       cycles of a single upset (see `Scrubber`_)
+   * - re-convergence
+     - after the loops have settled (2^27 samples), a step of +0.5% gain or
+       +0.3% of Ts skew on one sub-converter is corrected to within twice the
+       settled residual of that coefficient within 2^27 samples of the step
+
 Register map
 ------------
 
