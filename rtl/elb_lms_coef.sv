@@ -37,14 +37,23 @@ module elb_lms_coef
 );
 
   localparam int unsigned SUM_W = EXPONENT_W + 1;
-  localparam int unsigned LOCK_STEPS_W = LOCK_COUNT_W + 1;
-  localparam int unsigned CHANGE_STEPS_W = CHANGE_COUNT_W + 1;
-  localparam int unsigned DWELL_NEXT_W = DWELL_W + 1;
   localparam int unsigned GEAR_SHIFT_W = $clog2(GEAR_MAX);
   localparam int unsigned DIRECTIONS = 2;
   localparam logic [LOCK_COUNT_W-1:0] COUNT_ONE = LOCK_COUNT_W'(1);
   localparam logic [LOCK_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [DROP_COUNT_FIELD_W-1:0] DROPS_MAX = '1;
+
+  // Counter steps and compares are written as log-depth trees, because synthesis builds a plain
+  // +1 or >= as a ripple chain and the lock and drop checks feed the slot's snapshot decision.
+  // The helpers work on 32-bit words, and callers keep the low bits, so the sums wrap as the
+  // narrow ones would.
+  localparam int unsigned TREE_W = TREE_COMPARE_W;
+  localparam int unsigned TREE_LEVELS = TREE_COMPARE_LEVELS;
+
+  typedef logic [TREE_W-1:0] tree_t;
+
+  localparam tree_t TREE_ONE = tree_t'(1);
+  localparam tree_t ALL_ONES = '1;
 
   coef_fsm_t                          state_q;
   coef_fsm_t                          state_free;
@@ -59,16 +68,32 @@ module elb_lms_coef
   logic      [        DIRECTIONS-1:0] drop_dir;
   logic      [      LOCK_COUNT_W-1:0] alt_run_inc;
   logic      [      LOCK_COUNT_W-1:0] clamp_run_inc;
-  logic      [      LOCK_STEPS_W-1:0] lock_steps_next;
+  logic      [      LOCK_COUNT_W-1:0] lock_steps_next;
   logic                               lock_end;
-  logic      [    CHANGE_STEPS_W-1:0] change_steps_next;
+  logic      [    CHANGE_COUNT_W-1:0] change_steps_next;
   logic                               change_end;
   logic      [             SUM_W-1:0] acq_plus_gear;
   logic                               gear_room;
-  logic      [      DWELL_NEXT_W-1:0] dwell_next;
-  logic      [      DWELL_NEXT_W-1:0] dwell_limit;
+  logic      [           DWELL_W-1:0] dwell_next;
   logic                               dwell_done;
   logic      [DROP_COUNT_FIELD_W-1:0] drops_inc;
+
+  // Check limits, each moved by one
+  tree_t                              runaway_less_one;
+  tree_t                              alternations_less_one;
+  logic                               alternations_at_one;
+  logic                               alt_run_reaches;
+  tree_t                              block_steps_less_one;
+  tree_t                              change_length_less_one;
+  tree_t                              balance_plus_one;
+  tree_t                              balance_negated;
+  tree_t                              change_bound_plus_one;
+  tree_t                              change_bound_negated;
+  tree_t                              dwell_less_one;
+  tree_t                              dwell_last;
+  logic      [      GEAR_SHIFT_W-1:0] gear_shift;
+  tree_t                              lock_net_wide;
+  tree_t                              change_net_wide;
 
   // n = max(a, min(a + gear, t))
   function automatic logic [EXPONENT_W-1:0] exponent_of(input logic [EXPONENT_W-1:0] acq,
@@ -78,15 +103,6 @@ module elb_lms_coef
     capped = (acq_gear < SUM_W'(track)) ? acq_gear[EXPONENT_W-1:0] : track;
     return (capped > acq) ? capped : acq;
   endfunction
-
-  // Counter steps and compares are written as log-depth trees, because synthesis builds a plain
-  // +1 or >= as a ripple chain and the lock and drop checks feed the slot's snapshot decision.
-  // The helpers work on 32-bit words, and callers keep the low bits, so the sums wrap as the
-  // narrow ones would.
-  localparam int unsigned TREE_W = TREE_COMPARE_W;
-  localparam int unsigned TREE_LEVELS = TREE_COMPARE_LEVELS;
-
-  typedef logic [TREE_W-1:0] tree_t;
 
   // Bit i of the result is the AND of bits 0 to i
   function automatic tree_t prefix_and(input tree_t bits);
@@ -107,26 +123,7 @@ module elb_lms_coef
     return value ^ ((carries << 1) | tree_t'(1));
   endfunction
 
-  // value - 2, which leaves bit 0 alone
-  function automatic tree_t minus_two(input tree_t value);
-    tree_t upper;
-    upper = step_one(value >> 1, 1'b0);
-    return (upper << 1) | tree_t'(value[0]);
-  endfunction
-
-  // Magnitude of value + 1 (up) or value - 1 (down) in a width whose sign bit is sign_bit. The
-  // negated sums are -(n + 1) = ~n and -(n - 1) = ~(n - 2), so no second carry chain follows
-  // the first.
-  function automatic tree_t magnitude_next(input tree_t value, input logic up,
-                                           input logic [TREE_LEVELS-1:0] sign_bit);
-    tree_t next;
-    tree_t negated;
-    next    = step_one(value, up);
-    negated = up ? ~value : ~minus_two(value);
-    return next[sign_bit] ? negated : next;
-  endfunction
-
-  // a >= b for unsigned words narrower than the tree
+  // a >= b for words of the tree width, read as signed
   function automatic logic no_less(input tree_t a, input tree_t b);
     return at_least(a, b);
   endfunction
@@ -136,6 +133,27 @@ module elb_lms_coef
   assign coef_exponent = exponent_of(cfg_acq, cfg_track, acq_plus_gear);
   assign shift_d = SHIFT_W'(EXPONENT_W'(STEP_UNIT_SHIFT) - coef_exponent);
 
+  // Limits of the checks. Every check compares a state field as it stands with its limit moved
+  // by one, so no increment of the field sits in front of the compare: x + 1 >= L is x >= L - 1,
+  // |n + 1| > E is n >= E or n < -E - 1 (which is ~E), and |n - 1| > E is n > E + 1 or n <= -E.
+  // The moves work on the voted configuration of the same cycle, because a write that lands
+  // just before a step must apply to it.
+  assign runaway_less_one = step_one(tree_t'(cfg_runaway), 1'b0);
+  assign alternations_less_one = step_one(tree_t'(cfg_alternations), 1'b0);
+  assign alternations_at_one = no_less(TREE_ONE, tree_t'(cfg_alternations));
+  assign block_steps_less_one = step_one(tree_t'(cfg_block_steps), 1'b0);
+  assign change_length_less_one = step_one(tree_t'(cfg_change_length), 1'b0);
+  assign balance_plus_one = step_one(tree_t'(cfg_balance), 1'b1);
+  assign balance_negated = step_one(~tree_t'(cfg_balance), 1'b1);
+  assign change_bound_plus_one = step_one(tree_t'(cfg_change_bound), 1'b1);
+  assign change_bound_negated = step_one(~tree_t'(cfg_change_bound), 1'b1);
+
+  // Net movements in the tree width with their sign
+  assign lock_net_wide = {{(TREE_W - NET_W) {state_q.lock_net[NET_W-1]}}, state_q.lock_net};
+  assign change_net_wide = {
+    {(TREE_W - CHANGE_NET_W) {state_q.change_net[CHANGE_NET_W-1]}}, state_q.change_net
+  };
+
   // Runs
   assign alt_run_inc = (state_q.alt_run == COUNT_MAX) ? COUNT_MAX : LOCK_COUNT_W'(step_one(
       tree_t'(state_q.alt_run), 1'b1
@@ -143,20 +161,23 @@ module elb_lms_coef
   assign clamp_run_inc = (state_q.clamp_run == COUNT_MAX) ? COUNT_MAX : LOCK_COUNT_W'(step_one(
       tree_t'(state_q.clamp_run), 1'b1
   ));
-  assign coef_slot_runaway_armed = no_less(tree_t'(clamp_run_inc), tree_t'(cfg_runaway));
+  assign coef_slot_runaway_armed = no_less(tree_t'(state_q.clamp_run), runaway_less_one);
+  assign alt_run_reaches = no_less(tree_t'(state_q.alt_run), alternations_less_one);
 
   // Block ends, the same for both directions
-  assign lock_steps_next = LOCK_STEPS_W'(step_one(tree_t'(state_q.lock_steps), 1'b1));
-  assign lock_end = no_less(tree_t'(lock_steps_next), tree_t'(cfg_block_steps));
-  assign change_steps_next = CHANGE_STEPS_W'(step_one(tree_t'(state_q.change_steps), 1'b1));
-  assign change_end = no_less(tree_t'(change_steps_next), tree_t'(cfg_change_length));
+  assign lock_steps_next = LOCK_COUNT_W'(step_one(tree_t'(state_q.lock_steps), 1'b1));
+  assign lock_end = no_less(tree_t'(state_q.lock_steps), block_steps_less_one);
+  assign change_steps_next = CHANGE_COUNT_W'(step_one(tree_t'(state_q.change_steps), 1'b1));
+  assign change_end = no_less(tree_t'(state_q.change_steps), change_length_less_one);
 
-  // Dwell of the current gear, D * 2^gear. While the gear has room it is below GEAR_MAX, so its
-  // low bits are the whole shift.
+  // Dwell of the current gear, D * 2^gear, less one. While the gear has room it is below
+  // GEAR_MAX, so its low bits are the whole shift.
   assign gear_room = acq_plus_gear < SUM_W'(cfg_track);
-  assign dwell_next = DWELL_NEXT_W'(step_one(tree_t'(state_q.dwell), 1'b1));
-  assign dwell_limit = DWELL_NEXT_W'(cfg_dwell) << state_q.gear[GEAR_SHIFT_W-1:0];
-  assign dwell_done = no_less(tree_t'(dwell_next), tree_t'(dwell_limit));
+  assign dwell_next = DWELL_W'(step_one(tree_t'(state_q.dwell), 1'b1));
+  assign gear_shift = state_q.gear[GEAR_SHIFT_W-1:0];
+  assign dwell_less_one = step_one(tree_t'(cfg_dwell), 1'b0);
+  assign dwell_last = (dwell_less_one << gear_shift) | ~(ALL_ONES << gear_shift);
+  assign dwell_done = no_less(tree_t'(state_q.dwell), dwell_last);
 
   assign drops_inc = (state_q.drops == DROPS_MAX) ? DROPS_MAX
                                                   : state_q.drops + DROP_COUNT_FIELD_W'(1);
@@ -166,37 +187,49 @@ module elb_lms_coef
     localparam logic UP = dir != 0;
 
     logic        [LOCK_COUNT_W-1:0] alt_run_next;
+    logic                           alt_restart;
     logic signed [       NET_W-1:0] lock_net_next;
-    logic        [       NET_W-1:0] lock_net_abs;
     logic signed [CHANGE_NET_W-1:0] change_net_next;
-    logic        [CHANGE_NET_W-1:0] change_net_abs;
+    logic                           lock_high;
+    logic                           lock_low;
+    logic                           lock_over;
+    logic                           change_high;
+    logic                           change_low;
+    logic                           change_over;
     logic                           lock_pass;
     logic                           lock_declared;
     logic                           drop;
 
-    assign alt_run_next = ((state_q.alt_run == '0) || (state_q.last_up == UP)) ? COUNT_ONE
-                                                                              : alt_run_inc;
+    assign alt_restart = (state_q.alt_run == '0) || (state_q.last_up == UP);
+    assign alt_run_next = alt_restart ? COUNT_ONE : alt_run_inc;
 
     assign lock_net_next = NET_W'(step_one(tree_t'($unsigned(state_q.lock_net)), UP));
-    assign lock_net_abs = NET_W'(magnitude_next(
-        tree_t'($unsigned(state_q.lock_net)), UP, TREE_LEVELS'(NET_W - 1)
-    ));
-    assign lock_pass = lock_end && no_less(tree_t'(cfg_balance), tree_t'(lock_net_abs));
-    assign lock_declared = no_less(tree_t'(alt_run_next), tree_t'(cfg_alternations)) || lock_pass;
-
     assign change_net_next = CHANGE_NET_W'(step_one(tree_t'($unsigned(state_q.change_net)), UP));
-    assign change_net_abs = CHANGE_NET_W'(magnitude_next(
-        tree_t'($unsigned(state_q.change_net)), UP, TREE_LEVELS'(CHANGE_NET_W - 1)
-    ));
-    assign drop = (state_q.state == COEF_LOCKED) && change_end && !no_less(
-        tree_t'(cfg_change_bound), tree_t'(change_net_abs)
-    );
+
+    // Net movement after this step beyond the balance or the change bound
+    if (UP) begin : gen_up
+      assign lock_high = no_less(lock_net_wide, tree_t'(cfg_balance));
+      assign lock_low = !no_less(lock_net_wide, ~tree_t'(cfg_balance));
+      assign change_high = no_less(change_net_wide, tree_t'(cfg_change_bound));
+      assign change_low = !no_less(change_net_wide, ~tree_t'(cfg_change_bound));
+    end else begin : gen_down
+      assign lock_high = !no_less(balance_plus_one, lock_net_wide);
+      assign lock_low = no_less(balance_negated, lock_net_wide);
+      assign change_high = !no_less(change_bound_plus_one, change_net_wide);
+      assign change_low = no_less(change_bound_negated, change_net_wide);
+    end
+
+    assign lock_over = lock_high || lock_low;
+    assign change_over = change_high || change_low;
+    assign lock_pass = lock_end && !lock_over;
+    assign lock_declared = (alt_restart ? alternations_at_one : alt_run_reaches) || lock_pass;
+    assign drop = (state_q.state == COEF_LOCKED) && change_end && change_over;
 
     always_comb begin
       state_dir[dir]            = state_q;
       state_dir[dir].last_up    = UP;
       state_dir[dir].alt_run    = alt_run_next;
-      state_dir[dir].lock_steps = lock_end ? '0 : lock_steps_next[LOCK_COUNT_W-1:0];
+      state_dir[dir].lock_steps = lock_end ? '0 : lock_steps_next;
       state_dir[dir].lock_net   = lock_end ? '0 : lock_net_next;
       due_dir[dir]              = 1'b0;
 
@@ -212,7 +245,7 @@ module elb_lms_coef
           due_dir[dir]                = 1'b1;
         end
       end else begin
-        state_dir[dir].change_steps = change_end ? '0 : change_steps_next[CHANGE_COUNT_W-1:0];
+        state_dir[dir].change_steps = change_end ? '0 : change_steps_next;
         state_dir[dir].change_net   = change_end ? '0 : change_net_next;
 
         if (drop) begin
@@ -233,7 +266,7 @@ module elb_lms_coef
             state_dir[dir].gear  = state_q.gear + GEAR_W'(1);
             state_dir[dir].dwell = '0;
           end else begin
-            state_dir[dir].dwell = dwell_next[DWELL_W-1:0];
+            state_dir[dir].dwell = dwell_next;
           end
           due_dir[dir] = lock_end;
         end
