@@ -69,6 +69,23 @@ module elb_health_mon
   endfunction
   typedef logic [SUBADCS-1:0][LEVEL_W-1:0] level_t;
 
+  // Carry into the top bit of a + b, from a log-depth generate and propagate tree
+  function automatic logic carry_into_top(input logic [COMPARE_W-1:0] a,
+                                          input logic [COMPARE_W-1:0] b);
+    logic [COMPARE_W-1:0] generated;
+    logic [COMPARE_W-1:0] propagated;
+    generated  = a & b;
+    propagated = a ^ b;
+    for (int unsigned level = 0; level < $clog2(COMPARE_W); level++) begin
+      for (int position = COMPARE_W - 1; position >= (1 << level); position--) begin
+        generated[position]  = generated[position]
+                             || (propagated[position] && generated[position-(1<<level)]);
+        propagated[position] = propagated[position] && propagated[position-(1<<level)];
+      end
+    end
+    return generated[COMPARE_W-2];
+  endfunction
+
   // Window position of a beat, carried down the pipeline
   typedef struct packed {
     logic             valid;
@@ -167,7 +184,12 @@ module elb_health_mon
   logic        [       PRODUCT_W-1:0]               ratio_carry;
   logic        [       PRODUCT_W-1:0]               ratio_sum_s4;
   logic        [       PRODUCT_W-1:0]               ratio_carry_s4;
-  logic        [       COMPARE_W-1:0]               tone_margin;
+  logic        [       COMPARE_W-1:0]               margin_tone;
+  logic        [       COMPARE_W-1:0]               margin_sum_term;
+  logic        [       COMPARE_W-1:0]               margin_carry_term;
+  logic        [       COMPARE_W-1:0]               margin_sum;
+  logic        [       COMPARE_W-1:0]               margin_carry;
+  logic                                             margin_carry_top;
 
   // Judgement
   logic        [         LEVEL_W-1:0]               dead_level;
@@ -481,10 +503,19 @@ module elb_health_mon
 
   // 256 (|I| + |Q|) against r A, both exact
   // r A is below 2^32, so the sum and carry words add without overflow, and the difference
-  // needs two more bits for its sign
+  // needs two more bits for its sign. The tone is flagged when the difference less one,
+  // 256 (|I| + |Q|) + ~sum + ~carry + 1, is not negative. One more carry-save stage takes the
+  // three words, its free carry bit adds the one, and a carry tree gives the sign, because
+  // synthesis may build a plain subtraction here as a ripple chain.
   assign tone_scaled = {tone_s4, RATIO_W'(0)};
-  assign tone_margin = COMPARE_W'(tone_scaled) - COMPARE_W'(ratio_sum_s4) - COMPARE_W'(ratio_carry_s4);
-  assign conditions_d.fs4 = !tone_margin[COMPARE_W-1] && (tone_margin != '0);
+  assign margin_tone = COMPARE_W'(tone_scaled);
+  assign margin_sum_term = ~COMPARE_W'(ratio_sum_s4);
+  assign margin_carry_term = ~COMPARE_W'(ratio_carry_s4);
+  assign margin_sum = margin_tone ^ margin_sum_term ^ margin_carry_term;
+  assign margin_carry = (((margin_tone & margin_sum_term) | (margin_tone & margin_carry_term)
+                       | (margin_sum_term & margin_carry_term)) << 1) | COMPARE_W'(1);
+  assign margin_carry_top = carry_into_top(margin_sum, margin_carry);
+  assign conditions_d.fs4 = !(margin_sum[COMPARE_W-1] ^ margin_carry[COMPARE_W-1] ^ margin_carry_top);
 
   assign window_bad = |conditions_d;
 
