@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Each row below is a case that broke
 the plan, with the fix that is now in the design and the test or run that
-covers it. A row whose cover does not exist yet says so.
+covers it. A row with no covering test says so, and the known issues list
+it.
 
 First review
 ------------
@@ -31,12 +32,13 @@ First review
        samples is rare.
      - high
      - Lock by a balance test over the last N_lock steps.
-     - ``lms_converge``, ``make converge`` and ``make loop-model``
+     - ``lms_converge`` (lock within 2^21 samples, two seeds per variant),
+       and the lock times of ``make spurs`` and ``make loop-model``
    * - DR-3
      - At a 2^-12 step the loops wander enough to leave spurs near -51 dBc.
      - high
      - The step exponent grows after lock towards a tracking exponent, and
-       spurs are measured after 2^26 samples.
+       spurs are measured after 2^26 samples (2^28 since ER-2).
      - ``make loop-model`` and ``make spurs``. The target is missed (see the
        known issues and LR-1).
    * - DR-4
@@ -53,9 +55,10 @@ First review
      - Sub-converter 0 at +3% and k at -3% needs g_k = 1.062, outside the
        clamp.
      - high
-     - Common-mode steps on g_0 and s_0 centre the set.
-     - ``lms_converge`` and ``make converge`` at the worst corners, with no
-       runaway
+     - Common-mode steps on g_0 and s_0 centre the set. Since ER-4 all four
+       coefficients move by one common step.
+     - ``lms_converge`` and ``make spurs`` at the worst corners, with no
+       runaway, and ``lms_centring``
    * - DR-6
      - Over-range on 1 beat in 15.99 gives 4 per 64-beat window, so a "more
        than 1 in 16" gate never rises.
@@ -68,14 +71,15 @@ First review
        check refuse a block and drop data with no backpressure.
      - high
      - L is capped at 32, the FIFO depth minus the fill level.
-     - ``stream_len32_full_rate`` and ``stream_len1_full_rate``
+     - ``stream_full_rate_l32`` and ``stream_full_rate_l1``
    * - DR-8
      - Changing L from 16 to 48 in the third beat of an admitted block
        overruns its reservation.
      - medium
      - L and M are latched at the anchor. A write while locked drops lock at
        the next block boundary.
-     - ``stream_cfg_midblock``, ``stream_cfg_midblock_full_rate`` and ``stream_overlap_relock``
+     - ``stream_cfg_midblock``, ``stream_cfg_midblock_full_rate`` and
+       ``stream_overlap_relock``
    * - DR-9
      - A gain step between beats n and n+1 changes the values that lane 15
        of beat n reads across the boundary.
@@ -104,7 +108,8 @@ First review
      - medium
      - Transaction tag, a reset handshake on the bridge, and a silent first
        mailbox copy.
-     - ``regs_sys_reset`` (stale acknowledge) and ``regs_adc_reset``, ``regs_sys_reset`` and the ``reset_*`` tests (no alarm from a reset)
+     - ``regs_sys_reset`` for the stale acknowledge, and ``regs_adc_reset``,
+       ``regs_sys_reset`` and the ``reset_*`` tests for no alarm from a reset
 
 Second review
 -------------
@@ -133,7 +138,8 @@ Second review
      - The payload sits in flops that ``sys_rst_n`` does not clear, and after
        a system reset no access starts until the converter end confirms the
        old one has ended.
-     - ``regs_sys_reset`` (short system reset during a converter-side write) and ``reset_sys_apb``
+     - ``regs_sys_reset`` (a short system reset during a converter-side
+       write) and ``reset_sys_apb``
    * - SR-3
      - Two events of one kind in adjacent cycles flip the event toggle twice
        between mailbox copies, so no alarm is raised.
@@ -185,9 +191,8 @@ done about each.
      - high
      - Lock means "in the noise band of the current step", not a bound on
        the error. The gear shift is what makes the residual error small, and
-       the spur target is measured after 2^26 samples. The defaults of
-       ``LOCK_CFG``, ``LOOP_ACQ`` and ``LOOP_TRACK`` were set from the NumPy
-       loop model.
+       the spur target is measured after settling (2^28 samples since ER-2).
+       The defaults of the loop words were set from the NumPy loop model.
      - ``make loop-model`` and ``make converge``. The spur target stays
        missed and is a known issue.
    * - LR-2
@@ -211,7 +216,9 @@ done about each.
      - medium
      - Stated in the specification: software loads starting offsets before
        it enables the loops when the signal is that small.
-     - None. A limit of the method, documented.
+     - ``mon_multitone_clean`` shows that such offsets on the -6 dBFS
+       multitone leave the gate down. No test runs below -9 dBFS, where the
+       weakness lies. A limit of the method, listed as a known issue.
    * - LR-5
      - A loop disabled in the middle of a step sequence still has its later
        slots stepped, and a coefficient written by software after the
@@ -233,8 +240,9 @@ done about each.
      - medium
      - The rate condition also holds while the leaky counter is at 240 or
        more, which it reaches only above 1 in 16.
-     - ``mon_ovr_even15`` and ``mon_ovr_bursts``. No test runs a 16-beat
-       window at 1 in 8.
+     - ``mon_ovr_even15`` and ``mon_ovr_bursts`` for the leaky counter.
+       No test runs a 16-beat window at 1 in 8, which is listed as a known
+       issue.
    * - LR-8
      - The long-window field is four bits but allowed 16.
      - low
@@ -244,15 +252,19 @@ done about each.
      - ``LOCK_CFG`` accepted a drop bound at or above N_lock, which never
        drops.
      - low
-     - B ≤ drop bound < N_lock is checked on write. An odd N_lock with B = 0
-       and a count above the window length are documented.
+     - B ≤ drop bound < N_lock was checked on write. The redesign moved the
+       drop test to the change block, and ``CHANGE_CFG`` now needs E < C in
+       the same way. An odd N_lock with B = 0 and a count above the window
+       length are documented.
      - ``regs_clamps``
    * - LR-10
      - In GOS the beat after the last step write still reads old values
        through the differentiator, so settling was one beat short.
      - low
-     - Settling is DP + 3 beats in GOS.
-     - every estimator test compares each step with the model
+     - Settling is one beat longer in GOS than in GO (now S = DP + 5
+       against DP + 4).
+     - ``lms_dir_skew`` and ``lms_converge`` in GOS, where the loop model
+       checks every step and every counted beat
    * - LR-11
      - A recovery read before an APB write of the same word overwrites the
        new value.
@@ -268,7 +280,7 @@ done about each.
      - low
      - Not fixed. It takes upsets in at least four copies, or in two copies
        within one scrub pass. Listed as a known issue.
-     - None
+     - None, no test injects it
    * - LR-13
      - A snapshot that waits for the port can copy a value that software
        wrote in the meantime, even one at a bound.
@@ -276,14 +288,15 @@ done about each.
      - Not fixed. The snapshot copies the coefficient as it stands when it
        is written, and the case needs an APB write in the one or two cycles
        between a step and its snapshot. Listed as a known issue.
-     - None
+     - None, no test aims a write there
    * - LR-14
      - The step size and the common-mode direction do not fit in the slot's
        cycle at the slow corner.
      - medium
      - Both are prepared a cycle ahead, and the specification says that they
        come from the cycle before the slot.
-     - ``make synth``
+     - ``make synth``. Its remaining miss of 0.09 ns is listed in the known
+       issues
    * - LR-15
      - The product r A of the fs/4 test, and the offset removal in front of
        the beat reduction, miss the clock by up to 1.6 ns at the slow
@@ -326,7 +339,7 @@ requirements and the text under review.
    * - ER-2
      - Even an ideal skew estimator over 2^26 samples leaves 0.026% of the
        period, about -64.5 dBc. A gain decision on magnitude sums is not the
-       requirements' sign(|y0| - |yk|) vote.
+       requirements' ``sign(|y_0| - |y_k|)`` vote.
      - high
      - The spur target is measured after 2^28 samples. Gain keeps the sign
        vote, skew uses the mean absolute differences as magnitude sums.
@@ -378,7 +391,8 @@ requirements and the text under review.
      - medium
      - The centring slot of sub-converter 0 writes its snapshot when every
        decision-driven coefficient of the type is locked.
-     - ``lms_centring``, the step checker's reference snapshot assertions
+     - ``lms_centring``, and ``a_reference_snapshot_when_settled`` and
+       ``a_reference_snapshot_word`` in ``elb_lms_step_chk``
    * - RR-4
      - "Every test looks at the state before the step" made a lock block of
        N_lock steps end on its N_lock-th or its (N_lock + 1)-th step.
@@ -412,13 +426,13 @@ requirements and the text under review.
      - low
      - Not fixed. The result is defined and the loop state is reset, so the
        next windows correct it. Listed as a known issue.
-     - None
+     - None, no test aims a write between a coefficient's slots
    * - RR-9
      - Lowering ``LOOP_TRACK`` under a + gear leaves the gear high, so drops
        take effect on the step size only after several blocks.
      - low
      - Documented. Software disables and re-enables the loop type.
-     - None
+     - None, no test lowers ``LOOP_TRACK`` under a locked loop
    * - RR-10
      - In GO the skew fields of the loop words had no stated behaviour.
      - low
@@ -429,16 +443,15 @@ requirements and the text under review.
        step every window.
      - low
      - Documented in the register table. The reset value is 2048.
-     - None
+     - None, no test sets a dead band under the limit
    * - RR-12
      - Enable 0 with hold 1 matched both the clear and the skip rule.
      - low
      - A clear wins over a hold.
-     - None yet. No test sets the enable and the hold bit of one type
-       together
+     - ``lms_clear_over_hold``
    * - RR-13
      - A common gain step changes the ratios by up to 12% of a step within
        the clamps, not 6%.
      - low
      - Text corrected.
-     - None
+     - None, a correction of the text with nothing to run
