@@ -182,8 +182,8 @@ the step engine the sign of each closed window sum, and nothing else.
 
 The vote unit (``elb_lms_vote``) turns each beat into ten decisions (four
 offsets, three gains and three skews). Offset and gain decisions are small
-sign counts. The skew decision is a sum of magnitudes, |y_k - y_(k-1)| -
-|y_(k+1) - y_k| over the four groups, which carries 1.2 to 1.5 times the
+sign counts. The skew decision is a sum of magnitudes,
+``|y_k - y_(k-1)| - |y_(k+1) - y_k|`` over the four groups, which carries 1.2 to 1.5 times the
 signal-to-noise ratio of a sign vote and still needs no multiplier. Its
 window sum is 28 bits, triplicated like every other sum. The last group's
 skew term of sub-converter 3 reads lane 0 of the next beat, so the unit holds
@@ -215,12 +215,17 @@ variance of the sub-converter 0 mode, and a coefficient dropped to
 acquisition dragged g_0 and so the other two. Now the summed deviation of the
 set is compared with a dead band once per window, and outside it all four
 coefficients move by one common step of the coarsest exponent in use. A
-common gain step changes the gain ratios by at most 6% of a step, and a
-common skew step is a pure delay.
+common gain step changes the gain ratios by at most 12% of a step within the
+clamps (about 6% at the mismatch corners of the requirements), and a common
+skew step is a pure delay. ``elb_lms_centre`` registers the deviations, the
+largest and smallest coefficient of each set and the common exponent with
+the close, and the direction one edge later. The chain does not fit one
+cycle, and the first centring slot comes at least three slots after the
+close anyway.
 
 Each decision-driven coefficient has its own state machine (``elb_lms_coef``)
 that is updated by its own decision slots only. Lock comes from 16
-alternating steps or a passing lock block, as before. After lock the gear
+alternating steps or a passing lock block. After lock the gear
 follows a dwell schedule: gear g is held for D · 2^g steps, so the step size
 falls roughly as 1/n over n windows, which is the best a sign vote can do,
 and stops at the tracking exponent. The first release geared down on every
@@ -231,11 +236,13 @@ steps, about 1,024) watches for a real change of the mismatch: at
 equilibrium its net movement spreads by about the square root of C, so a
 bound of about 5.5 standard deviations rarely drops by chance, while a real
 change drives the steps one way and drops a gear per block until the step
-is large enough to follow. Runaway, snapshots and the reset events act as
-before.
+is large enough to follow. A runaway restores the snapshot, and the state
+returns to acquisition after a runaway, an APB write of the coefficient, a
+clear of its loop type or a converter reset.
 
 While a sequence runs, and for DP + 5 beats (GOS) or DP + 4 beats (GO) after
-its last slot, the vote unit counts nothing. Those beats were corrected, or
+its last slot, the vote unit counts nothing (DP is the depth of the
+datapath, stage 10 in GOS and stage 5 in GO in the table above). Those beats were corrected, or
 at least entered the correction, with a set that the sequence was still
 changing, and a window that mixed them would vote partly on stale
 coefficients. With GOS this costs about 35 beats after every 256, which the
