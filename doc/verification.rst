@@ -7,7 +7,9 @@ reading the RTL. A transaction-level reference model predicts every output
 sample bit for bit, a framing model predicts which blocks reach the stream, and
 a register model predicts every APB response. The same testbench runs in the
 simulator and in Verilator. Bound checker modules in ``rtl/checkers/`` carry
-the concurrent assertions of the units, and they are compiled into every test.
+the concurrent assertions of the units, and they are compiled into every test
+of the simulator. The Verilator build leaves out the two that the known issues
+name.
 
 Testbench
 ---------
@@ -58,9 +60,17 @@ Testbench
        every edge of every test
    * - NumPy loop model
      - ``dv/model/loop_model.py``
-     - the loops at beat level over 2^26 samples on many seeds at once, used
-       to choose the default exponents and lock parameters, and the spur
-       figure of a frozen coefficient set
+     - the loops at beat level, eight seeds per variant over 2^28 samples,
+       each with a copy that takes a step change of the mismatch after 2^27
+       samples. It chose the reset values of the loop words, and it reports
+       lock times, the error at each gear, drops, re-convergence and the spur
+       figure of the frozen coefficients
+   * - spur harness
+     - ``dv/spur/``
+     - the real top level of each variant compiled into a lean C++ harness
+       with its own converter model and no scoreboard, which runs the loops
+       for 2^28 samples or more, then holds them and dumps 1,024 stream
+       beats, or applies a step change and polls the coefficients
    * - spur measurement
      - ``dv/model/spur.py``
      - interleaving spurs of a dumped output record on a 16,384-point FFT
@@ -85,10 +95,12 @@ repairs it.
 Tests
 -----
 
-The test lists are ``dv/tests/*.list``, one run per line with its variant and
-seed. ``make test`` runs every line in the simulator, starting from X, and again in
-Verilator, starting from a random initial state, on the build that also
-counts coverage (below).
+The test lists are ``dv/tests/*.list``, one run per line with its variant,
+seed and any plusargs. ``make test`` runs every line in the simulator,
+starting from X, and again in Verilator, starting from a random initial
+state, on the build that also counts coverage (below). The long runs of
+``perf.list`` stay out of it, and a line of ``known_issues.list`` may fail
+without failing the target.
 
 .. list-table::
    :header-rows: 1
@@ -191,9 +203,50 @@ counts coverage (below).
      - a converter reset mid-window and an access right after it, and one
        upset in one copy of every estimator register
    * - 
+     - ``lms_dir_skew_band``
+     - the skew direction on one tone in each seventh of 0.05 to 0.45 fs
+   * - 
+     - ``lms_skew_zero_sum``
+     - a constant input gives skew window sums of exactly zero, and no skew
+       slot steps
+   * - 
      - ``lms_converge``
      - worst mismatch corners on the convergence multitone, every loop type
        locked within 2^21 samples (DR-2, DR-5)
+   * - 
+     - ``lms_gear_offset``, ``lms_gear_gain``
+     - a short gear ladder read back at every gear change, and the step count
+       from lock to each gear at the store probe (ER-1, RR-4)
+   * - 
+     - ``lms_drop``
+     - a real mismatch step drops a gear, and a drop at gear 0 returns to
+       ACQUIRE, each with the drop alarm (ER-3, RR-6)
+   * - 
+     - ``lms_apb_restart``
+     - an APB write of a coefficient in mid-dwell returns it to ACQUIRE, one
+       line per loop type
+   * - 
+     - ``lms_centring``
+     - common centring outside and inside the dead band, a bridge write on a
+       centring slot, and a set that would step past a bound (ER-4, RR-2,
+       RR-3)
+   * - 
+     - ``lms_dwell_events``, ``lms_dwell_lowered``, ``lms_clear_over_hold``
+     - a hold freezes the dwell, a disable and a reset clear it, a lowered
+       dwell raises the gear on the next step, and a clear wins over a hold
+       (RR-5, RR-12)
+   * - 
+     - ``lms_runaway_locked``
+     - a locked coefficient in mid-dwell runs away into its clamp and is
+       restored
+   * - 
+     - ``lms_clip_lane0``, ``lms_skew_gate_edge``
+     - sparse clipping of lane 0 leaves s_3 still, and the boundary term
+       next to a gated beat is dropped (ER-5)
+   * - 
+     - ``upset_loop_words``
+     - single upsets in the loop words and in every estimator register while
+       the loops climb their gears (RR-1)
    * - monitor
      - ``mon_dead_input``, ``mon_ovr_*``, ``mon_fs4_tone``,
        ``mon_clip_bursts``
@@ -224,10 +277,9 @@ counts coverage (below).
      - upsets in the scrubber itself, rewrites meeting APB writes, steps and
        recoveries (LR-11), and a converter reset mid-pass
    * - long runs
-     - ``perf_converge``, ``perf_spur``
-     - ``make converge`` and ``make spurs`` in Verilator, outside CI: lock
-       times on four seeds per variant, and the spur figure after 2^26
-       samples (DR-3, DR-4)
+     - ``perf_converge``
+     - ``make converge`` in Verilator, outside CI: lock times on four seeds
+       per variant in the class testbench
 
 Coverage
 --------
@@ -511,8 +563,8 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the sources and runs the row's test, which must fail. The rows are deliberate
-test bugs, drawn over the units' lines, half in the sample datapath and half
-in the control logic. A later draw added rows for the monitor, the store, the
+one-line faults in the RTL. The first 30 were drawn over the units' lines,
+half in the sample datapath and half in the control logic. A later draw added rows for the monitor, the store, the
 scrubber and the estimator. The table gives each row's disposition.
 
 A row that no test can kill names ``equiv`` and its unit in the test column,
@@ -523,6 +575,34 @@ M031 changes the reset value of the aligner's agreement count, which shows in
 ``FRAME_STATUS`` for one cycle after reset. ``a_count_search`` in
 ``elb_frame_status_chk`` checks the count against the state from the first
 edge after reset, so ``stream_sync_faults`` kills it.
+
+Sign-off runs
+-------------
+
+These runs stay outside CI because each takes from minutes to an hour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``make synth``
+     - both variants at full size with the SRAM macros at the slow corner:
+       cells, area, setup slack per clock, and the flops of every
+       triplicated register kept as three copies (``syn/tmr_count.py``)
+   * - ``make pnr``
+     - each synthesized netlist placed and routed whole under the OpenROAD
+       flow with ``syn/pnr/``, then ``syn/pnr/check.tcl``: every net routed,
+       no router DRC violation, and no negative setup or hold slack for
+       either clock at the slow and the fast corner
+   * - ``make equiv``
+     - the synthesized netlist of each variant equal to its RTL, and with
+       ``EQ_NETLIST=routed`` the routed netlist
+   * - ``make gls``
+     - one top-level test (``stream_random_ready``, seed 201) on the
+       synthesized netlist of each variant with the kit's cell models and
+       no timing, started from X, and every control output known from the
+       assertion of the resets to the end of the run
 
 Results are in the known issues page and in the README, each with the make
 target that produced it.
