@@ -41,7 +41,8 @@ Targets missed
        state brought that to 0.09 ns. The layout meets both clocks at both
        corners, with 3.62 ns of setup slack at ``adc_clk`` in GOS at the slow
        corner (``make pnr``).
-   * - re-convergence after a step change of the mismatch
+   * - re-convergence after a step change of the mismatch (the
+       specification gives no time limit)
      - a +0.5% gain step after settling is under what the change block can
        see (about 1.1% at C = 1,024 and E = 176), so no gear drops and the
        gain follows at its tracking step. At the top level the GOS gain came
@@ -50,11 +51,6 @@ Targets missed
        (``make reconverge``). A +0.3% Ts skew step dropped one gear and came
        back in 9 and 25 ms. In the loop model 6 of 8 GOS seeds and 8 of 8 GO
        seeds were not back 2^27 samples after a gain step.
-   * - lock as a statement about convergence
-     - every loop type locks within 2^21 samples on every seed run, as
-       required, but lock only says that the steps stopped going one way.
-       Coefficients lock with up to about 3% of gain error and 1.7% of Ts of
-       skew error in the loop model, which the gears then remove.
 
 Checks not run
 --------------
@@ -79,6 +75,17 @@ Checks not run
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.
+   * - hold slack and the fast corner before layout
+     - not reported. ``make synth`` times setup at the slow corner with
+       ideal clocks, where hold says little, and ``make pnr`` reports setup
+       and hold at both corners after layout.
+   * - review rows with no covering test
+     - LR-12, LR-13, RR-8, RR-9 and RR-11 are accepted weaknesses listed
+       below that no test provokes, and RR-13 was a correction of the text.
+       LR-4 is covered on the -6 dBFS multitone (``mon_multitone_clean``)
+       but not below -9 dBFS, where it bites. LR-7 is covered for the
+       leaky counter at the default window, and no test runs a 16-beat
+       window at 1 in 8.
    * - the spur and re-convergence runs at the top level on more seeds
      - ``make spurs`` and ``make reconverge`` run two GOS seeds and one GO
        seed by default, 4 to 15 minutes each for 2^28 samples, so more seeds
@@ -122,6 +129,11 @@ Accepted weaknesses
 
    * - Weakness
      - Reason
+   * - lock is not a statement about convergence
+     - every loop type locks within 2^21 samples on every seed run, as
+       required, but lock only says that the steps stopped going one way.
+       Coefficients lock with up to about 3% of gain error and 1.7% of Ts of
+       skew error in the loop model, which the gears then remove.
    * - offsets that are not yet known look like an fs/4 tone, and below
        about -9 dBFS they keep the gate up so that the offset loop never
        learns them
@@ -165,7 +177,7 @@ Accepted weaknesses
        eqy on ``elb_lms_step`` was still partitioning after 15 minutes. The
        row is not waived, and ``make mutant-proofs`` fails on it until a
        cheaper proof is set up.
-   * - two mutant rows are waived, the limit
+   * - mutant rows M020 and M042 are waived, and at most two may be
      - M042 changes a reset value that is overwritten on the first clock and
        never read before that. eqy proves partitions from any state, so it
        cannot show two designs equal that differ only in the cycles after
@@ -204,3 +216,30 @@ Accepted weaknesses
        the gap magnitudes of their sum depend on the two tones' phases by
        more than a 1% skew changes them. The full-band skew test places one
        tone in each seventh of the band instead.
+
+Departures from the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Departure
+     - Reason
+   * - the skew differentiator has 27 taps, not 15
+     - no 15-tap antisymmetric filter comes closer than 0.16 rad/sample to a
+       derivative over 0.05 to 0.45 fs, which leaves spurs near -56 dBc at 1%
+       skew (review DR-4). 27 taps reach about -74 dBc by the same estimate.
+   * - a coefficient also locks when a lock block passes its balance test
+     - 16 alternating steps in a row almost never happen near convergence,
+       so lock within 2^21 samples would be rare (review DR-2). The
+       alternation rule is kept as the first way in.
+   * - the spur target is measured after 2^28 samples, not at lock
+     - even an ideal estimator leaves spurs near -64.5 dBc after 2^26
+       samples, so the figure is taken once the loops have settled (review
+       ER-2).
+   * - g_0 and s_0 of the reference sub-converter move by common centring
+       steps
+     - without centring, mismatches at the corners of the requirements need
+       gains and skews outside their clamps (review DR-5). Centring moves all
+       four coefficients of a type together, so the ratios to sub-converter
+       0 change by a small fraction of a step.
