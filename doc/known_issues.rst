@@ -3,8 +3,9 @@ Known issues
 
 Every line of the test lists passes, so ``dv/tests/known_issues.list`` is
 empty. The items below are targets that are missed, checks that are not run
-yet, and weaknesses found by review, by a test or by the loop model that are
-accepted for now. Each has its reason.
+yet, weaknesses found by review, by a test or by the loop model that are
+accepted for now, and the places where the design departs from the
+requirements. Each has its reason.
 
 Targets missed
 --------------
