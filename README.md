@@ -58,7 +58,7 @@ gain and offset only.
 - APB4 registers with wait states for converter-side words, byte strobes,
   range checks, sticky alarms with a mask, a 32-bit status word, and a C
   register header (`sw/elb_tiadc_regs.h`).
-- Every control register in three copies, each with its own reset
+- Every control register in three copies, and each copy with its own reset
   synchronizer.
 
 ## Use
@@ -79,7 +79,7 @@ OpenROAD-flow-scripts.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each variant, waivers with reasons in `rtl/lint/` |
 | `make elab` | synthesis reads each variant and finds no latch, combinational loop, undriven or multiply driven net |
-| `make test` | every line of `dv/tests/*.list` in the simulator from X and again in Verilator from a random initial state |
+| `make test` | every line of the test lists in `dv/tests/` but the long runs of `perf.list`, in the simulator from X and again in Verilator from a random initial state |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the verification plan, from the Verilator runs |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, each row on a copy of the sources against its test |
@@ -135,7 +135,7 @@ skew).
 | Routed netlist proved equal to the RTL | **not run** | proved | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass | pass | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
-| Every test line passes, in the simulator and in Verilator (218 runs over both variants) | pass | pass | `make test` |
+| Every test line passes, in the simulator and in Verilator (218 runs over both variants, Verilator without two estimator checkers) | pass | pass | `make test` |
 | At least 90% of lines and branches, checked over both variants together (90.5% and 95.3%) | lines 91.5%, branches 96.0% | lines 89.4%, branches 94.4% | `make coverage` |
 | Every cover point of the verification plan hit | **missed**: 59 of 60 over both variants, `c_skew_lock_loss` not hit (a line of `lms_apb_restart` per loop type was added for it since) | skew points are GOS only | `make coverage` |
 | Every proof passes, with its kind and depth in `doc/verification.rst` | 12 of 12 (unit harnesses, one run for both variants): TMR vote, store, scrubber and step engine complete, FIFO and bridge bounded, four cover runs | one run for both variants | `make formal` |
