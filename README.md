@@ -71,9 +71,9 @@ verification plan, the design review and the known issues beside it in
 
 The test command is `make ci`. It runs the first six targets below and prints
 the wall time of each. `tools/README.rst` names the tool behind every step and
-gives its version. `make synth` needs `PDK_ROOT` set to the folder that holds
-`ihp-sg13g2`, and `make pnr` needs `FLOW_HOME` set to the flow folder of
-OpenROAD-flow-scripts.
+gives its version. `make synth`, `make pnr`, `make equiv` and `make gls` need
+`PDK_ROOT` set to the folder that holds `ihp-sg13g2`, and `make pnr` also
+needs `FLOW_HOME` set to the flow folder of OpenROAD-flow-scripts.
 
 | Target | What it does |
 |---|---|
