@@ -193,7 +193,7 @@ done about each.
        the error. The gear shift is what makes the residual error small, and
        the spur target is measured after settling (2^28 samples since ER-2).
        The defaults of the loop words were set from the NumPy loop model.
-     - ``make loop-model`` and ``make converge``. The spur target stays
+     - ``make loop-model`` and ``make spurs``. The spur target stays
        missed and is a known issue.
    * - LR-2
      - With every sub-converter offset above 16 LSB, a removed input still
