@@ -112,7 +112,7 @@ skew).
 | Lock within 2^21 samples, loop model, worst of 8 seeds | offset 616,336, gain 1,433,440, skew 1,262,576 | offset 591,184, gain 1,303,088 | `make loop-model` |
 | Interleaving spurs at or below -66 dBc (GOS) on a 16,384-point FFT after 2^28 samples, top level, image and offset spur per seed | **missed**: seed 1 -62.1 and -64.7 dBc, seed 2 -64.4 and -70.4 dBc | seed 1 -68.7 and -78.8 dBc (no target) | `make spurs` |
 | The same spur target in the loop model, worst and median of 8 seeds | **missed**: image -59.4 and -64.8 dBc, offset -69.1 and -71.6 dBc | image -65.4 and -70.4 dBc, offset -75.6 and -78.8 dBc (no target) | `make loop-model` |
-| Input removed: at most 4 steps of any coefficient in 2^20 samples, alarm within 4,096 cycles | 1 step, 106 cycles | 0 steps, 72 cycles | `make test` (`robust_dead_input`) |
+| Input removed: at most 4 steps (estimator writes) to any coefficient in 2^20 samples, alarm within 4,096 cycles of the condition starting | 1 step, 106 cycles | 0 steps, 72 cycles | `make test` (`robust_dead_input`) |
 | Input removed with offsets of ±48 LSB, same limits | 1 step, 89 cycles | 0 steps, 70 cycles | `make test` (`robust_dead_offset48`) |
 | Over-range on 1 beat in 15, same limits | 0 steps, 66 cycles | 1 step, 67 cycles | `make test` (`robust_ovr_even15`) |
 | Over-range at random on 1 beat in 12, same limits | 0 steps, 46 cycles | 1 step, 98 cycles | `make test` (`robust_ovr_random12`) |
@@ -137,7 +137,7 @@ skew).
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
 | Every test line passes, in the simulator and in Verilator (218 runs over both variants, Verilator without two estimator checkers) | pass | pass | `make test` |
 | At least 90% of lines and branches, checked over both variants together (90.5% and 95.3%) | lines 91.5%, branches 96.0% | lines 89.4%, branches 94.4% | `make coverage` |
-| Every cover point of the verification plan hit | **missed**: 59 of 60 over both variants, `c_skew_lock_loss` not hit (a line of `lms_apb_restart` per loop type was added for it since) | skew points are GOS only | `make coverage` |
+| Every cover point of the verification plan hit | **missed**: 59 of 60 over both variants, `c_skew_lock_loss` not hit (a line of `lms_apb_restart` per loop type was added for it since) | counted over both variants | `make coverage` |
 | Every proof passes, with its kind and depth in `doc/verification.rst` | 12 of 12 (unit harnesses, one run for both variants): TMR vote, store, scrubber and step engine complete, FIFO and bridge bounded, four cover runs | one run for both variants | `make formal` |
 | Every mutant row killed or proved equivalent, at most two waived | **missed**: 48 rows, 42 killed, 3 proved (M036, M046, M053), M055 not proved, 2 waived (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
 | CI within half an hour | **missed**: 65 minutes | one run for both variants | `make ci` |
