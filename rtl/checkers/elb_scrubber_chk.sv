@@ -56,12 +56,15 @@ module elb_scrubber_chk
       24: return 32'h0001_0010;
       25: return 32'h0000_0000;
       26: return 32'h000D_0C0C;
-      27: return 32'h0010_0F14;
-      28: return 32'h1018_0420;
+      27: return 32'h0014_1414;
+      28: return 32'h1000_0410;
       29: return 32'h0000_0008;
       30: return 32'h0008_0C06;
       31: return 32'h0080_0010;
       32: return 32'hFFFF_0003;
+      33: return 32'h2004_0010;
+      34: return 32'h00B0_0400;
+      35: return 32'h0800_0800;
       default: return ((index / SUBADCS) % 3 == 0) ? 32'd1048576 : 32'd0;
     endcase
   endfunction
