@@ -20,9 +20,10 @@ Targets missed
        balance blocks and left image spurs of -53 dBc. This release gears
        down on a dwell schedule, detects changes over 1,024-step blocks,
        centres the gain and skew sets and votes skew on magnitude sums. After
-       2^28 samples the top level gives image spurs of -62.1 and -64.4 dBc
-       and offset spurs of -64.7 and -70.4 dBc on its two GOS seeds
-       (``make spurs``), and the loop model a worst image spur of -59.4 dBc
+       2^28 samples the top level meets the target on 3 of 8 GOS seeds, with
+       a worst image spur of -60.9 dBc (median -65.1 dBc) and a worst offset
+       spur of -64.7 dBc (``make spurs SPUR_SEEDS=8``), and the loop model
+       gives a worst image spur of -59.4 dBc
        (median -64.8 dBc) over 8 seeds (``make loop-model``). Two sets of
        dwells were tried in the model besides the reset values (16/160/320
        gave -54.5 dBc worst on 4 seeds, 16/256/1023 gave -63.8 dBc on 2). The
@@ -42,16 +43,16 @@ Targets missed
        state brought that to 0.09 ns. The layout meets both clocks at both
        corners, with 3.62 ns of setup slack at ``adc_clk`` in GOS at the slow
        corner (``make pnr``).
-   * - re-convergence after a step change of the mismatch (the
-       specification gives no time limit)
-     - a +0.5% gain step after settling is under what the change block can
-       see (about 1.1% at C = 1,024 and E = 176), so no gear drops and the
-       gain follows at its tracking step. At the top level the GOS gain came
-       back within twice its settled residual after 111 and 158 ms, and the
-       GO gain had not come back 2^29 samples (0.42 s) after the step
-       (``make reconverge``). A +0.3% Ts skew step dropped one gear and came
-       back in 9 and 25 ms. In the loop model 6 of 8 GOS seeds and 8 of 8 GO
-       seeds were not back 2^27 samples after a gain step.
+   * - re-convergence within 2^27 samples after a step change of the
+       mismatch
+     - missed for gain. A +0.5% gain step after settling is under what the
+       change block can see (about 1.1% at C = 1,024 and E = 176), so no gear
+       drops and the gain follows at its tracking step. At the top level the
+       GOS gain came back within twice its settled residual on 1 of 4 seeds
+       (after 76 ms) and the GO gain on none of 4 (``make reconverge
+       SPUR_SEEDS=4``). A +0.3% Ts skew step dropped one gear and came back
+       on all 4 GOS seeds, in 9 to 55 ms. In the loop model 6 of 8 GOS seeds
+       and 8 of 8 GO seeds were not back 2^27 samples after a gain step.
 
 Checks not run
 --------------
@@ -87,14 +88,11 @@ Checks not run
        but not below -9 dBFS, where it bites. LR-7 is covered for the
        leaky counter at the default window, and no test runs a 16-beat
        window at 1 in 8.
-   * - the spur and re-convergence runs at the top level on more seeds
-     - ``make spurs`` and ``make reconverge`` run two GOS seeds and one GO
-       seed by default, 4 to 15 minutes each for 2^28 samples, so more seeds
-       fit but were not run. ``make converge`` (the class testbench in
-       Verilator) was not run after the estimator redesign. The lock times
-       in the README come from ``make spurs``, and the CI test
-       ``lms_converge`` checks lock within 2^21 samples on two seeds per
-       variant.
+   * - the convergence runs of the class testbench
+     - ``make converge`` (the class testbench in Verilator) was not run after
+       the estimator redesign. The lock times in the README come from ``make
+       spurs`` on 8 seeds per variant, and the CI test ``lms_converge``
+       checks lock within 2^21 samples on two seeds per variant.
    * - CI time
      - the aim of half an hour is not shown. The last full ``make ci`` ran on
        an 8-core machine shared with layout and gate-level runs (load 30 to

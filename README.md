@@ -94,7 +94,8 @@ needs `FLOW_HOME` set to the flow folder of OpenROAD-flow-scripts.
 
 ## Results
 
-Every target of the specification, with its measured figure and the run that
+Every target of the specification (its section "Performance targets" and the
+invariants), with its measured figure and the run that
 measured it. Lock, spurs and re-convergence use the test
 multitone of the requirements (16 tones from 0.05 to 0.45 fs at -6 dBFS
 composite peak) at the worst mismatch corners (±3% gain, ±48 LSB offset, ±1%
@@ -108,9 +109,9 @@ skew).
 | Between lock and loss of lock, whole blocks of L beats with `tuser` and `tlast`, no sample lost or duplicated | pass | pass | `make test` (`stream_*`, `reset_*`), `make formal` (`fifo`) |
 | Input-to-FIFO latency at most 14 converter cycles | 12 | 7 | `make test` (`dp_latency`) |
 | Correction error within 1 LSB of the floating-point model | 0.24 LSB | 0.05 LSB | `make test` (`dp_float`) |
-| Lock of every loop type within 2^21 = 2,097,152 samples, top level, worst of 2 GOS seeds and 1 GO seed | offset 625,376, gain 1,151,456, skew 987,056 | offset 592,496, gain 1,118,576 | `make spurs` (and `lms_converge` in `make test`) |
+| Lock of every loop type within 2^21 = 2,097,152 samples, top level, worst of 8 seeds | offset 724,016, gain 1,250,096, skew 987,056 | offset 592,496, gain 1,250,096 | `make spurs SPUR_SEEDS=8` (and `lms_converge` in `make test`) |
 | Lock within 2^21 samples, loop model, worst of 8 seeds | offset 616,336, gain 1,433,440, skew 1,262,576 | offset 591,184, gain 1,303,088 | `make loop-model` |
-| Interleaving spurs at or below -66 dBc (GOS) on a 16,384-point FFT after 2^28 samples, top level, image and offset spur per seed | **missed**: seed 1 -62.1 and -64.7 dBc, seed 2 -64.4 and -70.4 dBc | seed 1 -68.7 and -78.8 dBc (no target) | `make spurs` |
+| Interleaving spurs at or below -66 dBc (GOS) on a 16,384-point FFT after 2^28 samples, top level, 8 seeds | **missed**: met on 3 of 8 seeds, image spur worst -60.9 dBc and median -65.1 dBc, offset spur worst -64.7 dBc and median -75.6 dBc | image spur worst -68.7 dBc and median -70.0 dBc, offset spur worst -74.9 dBc and median -77.9 dBc (no target) | `make spurs SPUR_SEEDS=8` |
 | The same spur target in the loop model, worst and median of 8 seeds | **missed**: image -59.4 and -64.8 dBc, offset -69.1 and -71.6 dBc | image -65.4 and -70.4 dBc, offset -75.6 and -78.8 dBc (no target) | `make loop-model` |
 | Input removed: at most 4 steps (estimator writes) to any coefficient in 2^20 samples, alarm within 4,096 cycles of the condition starting | 1 step, 106 cycles | 0 steps, 72 cycles | `make test` (`robust_dead_input`) |
 | Input removed with offsets of ±48 LSB, same limits | 1 step, 89 cycles | 0 steps, 70 cycles | `make test` (`robust_dead_offset48`) |
@@ -120,7 +121,7 @@ skew).
 | Lone tone at fs/4, same limits | 0 steps, 40 cycles | 0 steps, 36 cycles | `make test` (`robust_fs4_tone`) |
 | Full-scale clipping bursts, same limits | 0 steps, 67 cycles | 0 steps, 17 cycles | `make test` (`robust_clip_bursts`) |
 | Every protected word scrubbed within 256 cycles, worst time from an upset to agreeing copies | 37 cycles over 108 upsets | 37 cycles over 84 upsets | `make test` (`scrub_single`) |
-| Re-convergence after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual (the specification gives no time limit) | gain 110.7 and 157.6 ms, skew 8.8 and 24.5 ms (2 seeds) | gain not back 2^29 samples after the step (1 seed) | `make reconverge RECONVERGE_SAMPLES=2^29` |
+| Re-convergence within 2^27 samples (104.9 ms) after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual, 4 seeds | **missed** for gain: gain back on 1 of 4 seeds (75.9 ms), skew back on 4 of 4 (8.8 to 55.1 ms) | **missed**: gain back on none of 4 seeds | `make reconverge SPUR_SEEDS=4` |
 | The same re-convergence in the loop model, 8 seeds | gain not back on 6 seeds and skew on 1 seed, 2^27 samples after the step | gain not back on 8 seeds | `make loop-model` |
 | No negative setup slack before layout, slow corner (1.08 V, 125 °C), `adc_clk` 80 MHz / `sys_clk` 96 MHz | **missed**: -0.09 ns / +0.77 ns | **missed**: -0.09 ns / +1.00 ns | `make synth` |
 | No negative hold slack before layout, and the fast corner before layout | not reported | not reported | `make synth` |
