@@ -1417,6 +1417,324 @@ task automatic lms_skew_zero_sum(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// Enable 0 and hold 1 of one loop type written together, in mid-window, with a coefficient of
+// the type locked in the middle of its dwell. The clear wins over the hold: the window and every
+// state of the type go back to reset at once, and when the type is enabled again its first step
+// needs a whole window of beats that sample the new LOOP_CTRL. Each loop type in turn.
+task automatic lms_clear_over_hold(elb_env env);
+  bit [2:0] all;
+  bit [2:0] type_bit;
+  int k;
+  int c;
+  int unsigned count_before;
+  longint sum_before;
+  longint unsigned cleared_before;
+  longint unsigned limit;
+  longint unsigned enable_edge;
+  longint unsigned first_step;
+  longint unsigned earliest;
+  int unsigned bridge_before;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  bit [31:0] reset_state;
+  elb_lms_write_t est_writes[$];
+  bit watching;
+
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  all = lms_tb_all_types(env);
+  lms_tb_short_ladder(env, 2, 4);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+
+  // Estimator writes at the store probe, independent of the model
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(env.probe_vif.mon_cb);
+      if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          env.probe_vif.mon_cb.store_write_source == REQ_LMS)
+        est_writes.push_back(elb_lms_write_t'{env.probe_vif.mon_cb.edge_count,
+                                              int'(env.probe_vif.mon_cb.store_write_index),
+                                              env.probe_vif.mon_cb.store_write_data});
+    end
+  join_none
+
+  for (int t = 0; t < env.lms_model.loop_types(); t++) begin
+    type_bit = 3'b001 << t;
+    k = (t == LOOP_OFFSET) ? $urandom_range(3) : $urandom_range(3, 1);
+    c = t * SUBADCS + k;
+    lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, $sformatf("%s ladder", lms_tb_type_name(t)));
+
+    // Mid-dwell and mid-window, with no sequence in the way
+    limit = env.conv.next_beat() + 40 * VOTE_WINDOW;
+    while ((env.lms_model.state[c].dwell == 0 || env.lms_model.seq_running ||
+            env.lms_model.window_count[t] < 60 || env.lms_model.window_count[t] > 160) &&
+           env.conv.next_beat() < limit)
+      @(posedge env.adc_vif.clk);
+    lms_tb_read_loop(env, c, state_value, gear_value, "before the clear");
+    if (!state_value[0] || gear_value[3:0] == 0)
+      env.fail($sformatf("lms: %s coefficient %0d not locked above gear 0 before the clear; stimulus error",
+                         lms_tb_type_name(t), c));
+
+    // Enable off and hold on together
+    count_before = env.lms_model.window_count[t];
+    sum_before = 0;
+    for (int i = 0; i < SUBADCS; i++) sum_before += elb_lms_model::absolute(int'(env.lms_model.window_sum[t][i]));
+    cleared_before = env.lms_model.beats_cleared;
+    lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all & ~type_bit, type_bit));
+    env.wait_adc(40);
+    $display("lms: %s cleared with hold set, window count about %0d, summed |sums| %0d before; coefficient %0d LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+             lms_tb_type_name(t), count_before, sum_before, c, state_value, gear_value);
+    if (env.lms_model.beats_cleared == cleared_before)
+      env.fail("lms: the clear met an empty window in the model; stimulus error");
+    if (env.lms_model.window_count[t] != 0)
+      env.fail("lms: the model kept a window count under the clear; stimulus error");
+
+    // Every coefficient state of the type reads its reset value
+    reset_state = {19'd0, 5'(env.lms_model.acq_exponent(t)), 8'd0};
+    for (int i = 0; i < SUBADCS; i++) begin
+      if (!elb_lms_model::decision_driven(t * SUBADCS + i)) continue;
+      lms_tb_read_loop(env, t * SUBADCS + i, state_value, gear_value, "enable 0 and hold 1");
+      if (state_value != reset_state || gear_value != 0)
+        env.fail($sformatf("lms: %s %0d with enable 0 and hold 1: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h, expected 0x%08h and 0",
+                           lms_tb_type_name(t), i, state_value, gear_value, reset_state));
+    end
+    env.wait_adc(300);
+
+    // Enable again: the type's first step lands no earlier than a full window after the
+    // first beat that samples the new LOOP_CTRL, which is at the datapath output in the cycle
+    // after the landing edge and enters on the fifth edge after it
+    bridge_before = env.lms_model.bridge_writes.size();
+    lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+    if (env.lms_model.bridge_writes.size() == bridge_before) begin
+      env.fail("lms: the LOOP_CTRL write never reached the store probe");
+      continue;
+    end
+    enable_edge = env.lms_model.bridge_writes[$].edge_number;
+    earliest = enable_edge + TB_LMS_ENTRY + 1 + VOTE_WINDOW - 1 + 2;
+    lms_tb_wait_windows(env, t, 1);
+    env.wait_adc(40);
+    first_step = 0;
+    foreach (est_writes[i]) begin
+      if (est_writes[i].edge_number <= enable_edge) continue;
+      for (int i2 = 0; i2 < SUBADCS; i2++)
+        if (est_writes[i].index == tb_coef_word(t * SUBADCS + i2) ||
+            est_writes[i].index == tb_snap_word(t * SUBADCS + i2))
+          first_step = est_writes[i].edge_number;
+      if (first_step != 0) break;
+    end
+    $display("lms: %s enabled again on edge %0d, first step on edge %0d, earliest allowed %0d",
+             lms_tb_type_name(t), enable_edge, first_step, earliest);
+    if (first_step == 0)
+      env.fail($sformatf("lms: no %s step after the type was enabled again", lms_tb_type_name(t)));
+    else if (first_step < earliest)
+      env.fail($sformatf("lms: %s stepped on edge %0d, %0d edges after it was enabled again on edge %0d; a cleared window needs %0d",
+                         lms_tb_type_name(t), first_step, first_step - enable_edge, enable_edge,
+                         earliest - enable_edge));
+  end
+  watching = 1'b0;
+  lms_tb_check_registers(env, "after the clears");
+  lms_tb_finish(env);
+endtask
+
+// A locked offset whose next step ends its change block over the bound, so the step would be a
+// drop, loses its slot to a bridge write of the same coefficient. The step is dropped whole: the
+// written value stays, the state is that of the write (reset), and no drop alarm or drop count
+// follows. Even rounds aim at the step that would drop gear 1, odd rounds let that drop happen,
+// check its alarm, and aim at the next one, which would drop at gear 0. Each round moves the
+// mismatch far from where the offset locked.
+task automatic lms_drop_bridge_write(elb_env env);
+  int c;
+  int dir;
+  int delay;
+  int delay_votes[int];
+  int best;
+  int unsigned want_gear;
+  int unsigned hits[2];
+  int unsigned tries;
+  int unsigned bridge_before;
+  int unsigned slot_drops_before;
+  int unsigned seen_drops;
+  bit would_drop;
+  bit aimed;
+  elb_lms_state_t prior;
+  elb_lms_event_t drop;
+  longint value;
+  longint unsigned close;
+  longint unsigned target;
+  longint unsigned call_edge;
+  longint unsigned landed;
+  longint unsigned clear_edge;
+  longint unsigned read_edge;
+  longint unsigned limit;
+  bit [31:0] read_value;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  bit [31:0] alarm;
+  elb_apb_access_t item;
+
+  c = COEF_OFFSET0;
+  lms_tb_small_mismatch(env);
+  env.conv.offset_error[0] = 6.0;
+  lms_tb_setup(env);
+  lms_tb_short_ladder(env, 17, 1, 16, 8);
+
+  // Landing delay of a converter-side write, from writes of LOOP_ACQ with its own value, started
+  // the way the aimed ones are: at a random point of the cycle after a target edge
+  for (int i = 0; i < 8; i++) begin
+    target = env.conv.next_beat() + 30;
+    while (env.conv.next_beat() + 6 < target) begin
+      @(posedge env.adc_vif.clk);
+      #1;
+    end
+    #($urandom_range(10000) * 1ps);
+    bridge_before = env.lms_model.bridge_writes.size();
+    call_edge = env.conv.next_beat();
+    lms_tb_write(env, REG_LOOP_ACQ, env.lms_model.store[TB_WORD_LOOP_ACQ]);
+    if (env.lms_model.bridge_writes.size() == bridge_before) continue;
+    delay = int'(env.lms_model.bridge_writes[$].edge_number - call_edge);
+    if (delay_votes.exists(delay)) delay_votes[delay]++;
+    else delay_votes[delay] = 1;
+  end
+  best = -1;
+  foreach (delay_votes[d]) if (best < 0 || delay_votes[d] > delay_votes[best]) best = d;
+  delay = best < 0 ? 6 : best;
+  $display("lms: landing delay of a converter-side write %0d edges", delay);
+
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  hits[0] = 0;
+  hits[1] = 0;
+  tries = 0;
+  for (int round = 0; round < 10 && (hits[0] == 0 || hits[1] == 0); round++) begin
+    want_gear = (round % 2 == 0) ? 1 : 0;
+    if (hits[want_gear] != 0) continue;
+    lms_tb_wait_gear(env, c, 1, 400 * VOTE_WINDOW, "ladder before the mismatch moves");
+    lms_tb_wait_quiet(env);
+
+    // The mismatch moves between 6 and 60 LSB, so the steps go one way for dozens of windows
+    env.conv.offset_error[0] = env.conv.offset_error[0] > 30.0 ? 6.0 : 60.0;
+    seen_drops = env.lms_model.drop_events.size();
+
+    // Before each close, the model's state says whether the next step ends the change block
+    // over the bound. The direction is that of the window sum so far, which an error of 50 LSB
+    // does not turn in the last few dozen beats.
+    aimed = 1'b0;
+    limit = env.conv.next_beat() + 200 * VOTE_WINDOW;
+    while (!aimed && env.conv.next_beat() < limit && env.lms_model.state[c].locked) begin
+      do begin
+        @(posedge env.adc_vif.clk);
+        #1;
+        close = env.lms_model.close_estimate(LOOP_OFFSET);
+      end while ((close == 0 || close < env.lms_model.last_edge + delay + 20) &&
+                 env.conv.next_beat() < limit);
+
+      // A drop that was let through raises the drop alarm
+      while (env.lms_model.drop_events.size() > seen_drops) begin
+        drop = env.lms_model.drop_events[seen_drops];
+        seen_drops++;
+        if (drop.c != c) continue;
+        env.wait_adc(200);
+        lms_tb_read(env, REG_ALARM, alarm);
+        if (!alarm[TB_ALARM_DROP])
+          env.fail($sformatf("lms: ALARM 0x%08h: no drop alarm after offset 0 dropped at gear %0d on edge %0d",
+                             alarm, drop.gear_before, drop.edge_number));
+        $display("lms: offset 0 dropped at gear %0d on edge %0d, ALARM 0x%08h", drop.gear_before,
+                 drop.edge_number, alarm);
+      end
+      if (!env.lms_model.state[c].locked || env.lms_model.seq_running) continue;
+      close = env.lms_model.close_estimate(LOOP_OFFSET);
+      if (close == 0 || close < env.lms_model.last_edge + delay + 10) continue;
+
+      prior = env.lms_model.state[c];
+      dir = elb_lms_model::sgn(env.lms_model.window_sum[LOOP_OFFSET][0]);
+      would_drop = dir != 0 && prior.gear == want_gear &&
+          prior.change_steps + 1 >= env.lms_model.change_steps() &&
+          elb_lms_model::absolute(prior.change_net + dir) > int'(env.lms_model.change_bound());
+      if (!would_drop) begin
+        while (env.lms_model.last_edge < close + 4) @(posedge env.adc_vif.clk);
+        continue;
+      end
+
+      // Clear the drop alarm, then land a write of the offset on its slot, away from the step
+      lms_tb_write(env, REG_ALARM, 32'h1 << TB_ALARM_DROP);
+      clear_edge = env.lms_model.last_edge;
+      target = close + 2;
+      while (env.conv.next_beat() + longint'(delay) < target) begin
+        @(posedge env.adc_vif.clk);
+        #1;
+      end
+      #($urandom_range(10000) * 1ps);
+      value = elb_lms_model::limit(env.lms_model.coef_value(c) - dir * 1024, OFFSET_MIN,
+                                   OFFSET_MAX);
+      slot_drops_before = env.lms_model.drops_same;
+      bridge_before = env.lms_model.bridge_writes.size();
+      call_edge = env.conv.next_beat();
+      lms_tb_write(env, lms_tb_coef_addr(c), 32'(value));
+      aimed = 1'b1;
+      tries++;
+      if (env.lms_model.bridge_writes.size() == bridge_before) begin
+        env.fail("lms: an accepted coefficient write never reached the store probe");
+        break;
+      end
+      landed = env.lms_model.bridge_writes[$].edge_number;
+      delay = int'(landed - call_edge);
+      $display("lms: round %0d: offset 0 at gear %0d, change block %0d steps net %0d, direction %0d; write landed on edge %0d, slot on %0d",
+               round, prior.gear, prior.change_steps, prior.change_net, dir, landed, target);
+      if (landed != target || env.lms_model.drops_same == slot_drops_before) begin
+        // A write that missed the slot leaves the step, and a drop it made raises the alarm
+        if (landed > target && env.lms_model.drop_between(target, target)) begin
+          env.wait_adc(200);
+          lms_tb_read(env, REG_ALARM, alarm);
+          if (!alarm[TB_ALARM_DROP])
+            env.fail($sformatf("lms: ALARM 0x%08h: no drop alarm after offset 0 dropped on edge %0d",
+                               alarm, target));
+          else $display("lms: the write missed and the step dropped, with the drop alarm");
+        end
+        break;
+      end
+
+      // The latched direction decides whether the step would really have dropped
+      env.wait_adc(4);
+      dir = env.lms_model.decision_direction(c);
+      if (!(prior.change_steps + 1 >= env.lms_model.change_steps() &&
+            elb_lms_model::absolute(prior.change_net + dir) > int'(env.lms_model.change_bound()))) begin
+        $display("lms: the latched direction %0d makes no drop; try again", dir);
+        break;
+      end
+      hits[want_gear]++;
+
+      // The written value stays, and the state is the reset one of a written coefficient
+      env.wait_adc(40);
+      lms_tb_read(env, lms_tb_coef_addr(c), read_value);
+      if (read_value != 32'(value))
+        env.fail($sformatf("lms: offset 0 reads 0x%08h after its step was dropped, written 0x%08h",
+                           read_value, 32'(value)));
+      lms_tb_read_loop(env, c, state_value, gear_value, "after the dropped step");
+      if (state_value != {19'd0, 5'(env.lms_model.acq_exponent(LOOP_OFFSET)), 8'd0} ||
+          gear_value != 0)
+        env.fail($sformatf("lms: after the dropped step: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                           state_value, gear_value));
+
+      // No drop alarm, unless the model has a drop of another offset since the clear
+      env.wait_adc(200);
+      lms_tb_read(env, REG_ALARM, alarm);
+      item = env.apb.last();
+      read_edge = env.conv.last_edge_before(item.ready_time);
+      if (env.lms_model.drop_between(clear_edge, read_edge))
+        $display("lms: another offset dropped since the clear; the alarm is not checked this round");
+      else if (alarm[TB_ALARM_DROP])
+        env.fail($sformatf("lms: ALARM 0x%08h: drop alarm after a step at gear %0d that lost its slot to a bridge write",
+                           alarm, prior.gear));
+    end
+  end
+  $display("lms: %0d writes aimed, a would-be drop step dropped %0d times at gear 1 and %0d at gear 0",
+           tries, hits[1], hits[0]);
+  if (hits[1] == 0 || hits[0] == 0)
+    env.fail("lms: no bridge write met a step that would have dropped at gear 1 and at gear 0; stimulus error");
+  lms_tb_check_registers(env, "after the dropped steps");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1442,6 +1760,8 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_dwell_lowered": lms_dwell_lowered(env);
     "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);
     "lms_skew_zero_sum": lms_skew_zero_sum(env);
+    "lms_clear_over_hold": lms_clear_over_hold(env);
+    "lms_drop_bridge_write": lms_drop_bridge_write(env);
     default: known = 1'b0;
   endcase
 endtask
