@@ -1120,6 +1120,116 @@ class elb_regs_test;
     frame_alarms();
   endtask
 
+  // A write-one-to-clear of ALARM and a new alarm of the same bit on one edge leave the bit set.
+  // One over-range beat sets the over-range alarm on one sys_clk edge, and with only that bit
+  // unmasked alarm_irq shows it two edges later, so every trial knows its set edge. The clear is
+  // aimed at the set edges seen in calibration, and each outcome is checked against the edge it
+  // met: a clear on or before the set edge leaves the bit set, a later one clears it.
+  task test_alarm_clear_race();
+    realtime edge_times[$];
+    bit irq_high[$];
+    int latencies[$];
+    realtime adc_period;
+    realtime sys_period;
+    realtime beat_time;
+    realtime target_time;
+    longint unsigned beat;
+    int first;
+    int set_index;
+    int clear_index;
+    int unsigned same_edge;
+    int unsigned clear_first;
+    int unsigned set_first;
+    bit [31:0] data;
+    bit slverr;
+    bit sampling;
+    string latency_text;
+    elb_apb_access_t item;
+
+    bring_up();
+    irq_allowed = 1'b1;
+    latency_text = "";
+    adc_period = 12.5ns;
+    sys_period = 10.417ns;
+    sampling = 1'b1;
+    fork
+      while (sampling) begin
+        @(env.sys_vif.mon_cb);
+        edge_times.push_back($realtime);
+        irq_high.push_back(env.sys_vif.mon_cb.alarm_irq === 1'b1);
+      end
+    join_none
+    apb.write(REG_ALARM_MASK, 32'h1 << ALARM_OVER_RANGE, slverr);
+    apb.write(REG_ALARM, TB_ALARM_BITS, slverr);
+    sys_cycles(40);
+
+    same_edge = 0;
+    clear_first = 0;
+    set_first = 0;
+    for (int trial = 0; trial < 90; trial++) begin
+      apb.write(REG_ALARM, 32'h1 << ALARM_OVER_RANGE, slverr);
+      sys_cycles(20);
+      if (irq_high[$]) fail($sformatf("trial %0d: alarm_irq high after the over-range bit was cleared", trial));
+      first = edge_times.size();
+      beat = future_beat(6);
+      over_range_on(beat, LANES'(1) << $urandom_range(LANES - 1));
+      beat_time = conv.edge_time[$] + real'(beat - (conv.edge_time.size() - 1)) * adc_period;
+
+      // Calibration: the set edge after the beat, with no clear
+      clear_index = -1;
+      if (trial >= 12) begin
+        target_time = beat_time + real'(latencies[$urandom_range(latencies.size() - 1)] +
+                                        $urandom_range(2) - 1) * sys_period;
+        do @(posedge env.sys_vif.clk); while ($realtime + 3 * sys_period < target_time - sys_period / 2);
+        #1;
+        apb.write(REG_ALARM, 32'h1 << ALARM_OVER_RANGE, slverr);
+        item = apb.last();
+        for (int i = edge_times.size() - 1; i >= first; i--) begin
+          if (edge_times[i] > item.ready_time - 1ns && edge_times[i] < item.ready_time + 1ns) begin
+            clear_index = i;
+            break;
+          end
+        end
+        if (clear_index < 0) begin
+          fail($sformatf("trial %0d: the clear's edge was not sampled", trial));
+          continue;
+        end
+      end
+      sys_cycles(60);
+      read_raw(REG_ALARM, data, slverr);
+
+      set_index = -1;
+      for (int i = first; i < irq_high.size(); i++) begin
+        if (irq_high[i]) begin
+          set_index = i - 2;
+          break;
+        end
+      end
+      if (set_index < 0) begin
+        fail($sformatf("trial %0d: an over-range beat raised no over-range alarm", trial));
+        continue;
+      end
+      if (trial < 12) begin
+        latencies.push_back(int'((edge_times[set_index] - beat_time) / sys_period));
+        if (!data[ALARM_OVER_RANGE]) fail($sformatf("trial %0d: ALARM 0x%08h with no clear", trial, data));
+        continue;
+      end
+      if (set_index == clear_index) same_edge++;
+      else if (set_index > clear_index) clear_first++;
+      else set_first++;
+      if (data[ALARM_OVER_RANGE] != (set_index >= clear_index))
+        fail($sformatf("trial %0d: alarm set on sys_clk edge %0d and cleared on edge %0d: ALARM 0x%08h",
+                       trial, set_index, clear_index, data));
+    end
+    sampling = 1'b0;
+    foreach (latencies[i]) latency_text = {latency_text, $sformatf(" %0d", latencies[i])};
+    $display("%s: set edges%s sys cycles after the beat; clears on the set edge %0d, before it %0d, after it %0d",
+             cfg.test_name, latency_text, same_edge, clear_first, set_first);
+    if (same_edge == 0) fail("no clear met the set edge; stimulus error");
+    if (clear_first == 0 || set_first == 0) fail("the clears did not fall on both sides of the set edge; stimulus error");
+    env.drain();
+  endtask
+
   // Lock on a short frame, then a moved and a missing pulse, each beside an over-range beat
   task frame_alarms();
     longint unsigned first;
@@ -1808,6 +1918,7 @@ task automatic regs_run_test(string name, elb_env env, output bit known);
     "regs_clamps": test.test_clamps();
     "regs_strobes": test.test_strobes();
     "regs_alarms": test.test_alarms();
+    "regs_alarm_clear_race": test.test_alarm_clear_race();
     "regs_adc_reset": test.test_adc_reset();
     "regs_sys_reset": test.test_sys_reset();
     "regs_coef_switch": test.test_coef_switch();
