@@ -395,6 +395,29 @@ class scrub_test;
     stream_tb_finish(env);
   endtask
 
+  // Three-way recovery of every configuration word that the other tests leave out, each from a
+  // legal value other than its reset value back to the reset value
+  task automatic run_three_way_config();
+    int unsigned words[$];
+    bit [31:0] values[$];
+    bit [31:0] resets[$];
+    elb_reg_info_t info;
+    setup();
+    words = '{WORD_LOOP_CTRL, WORD_LOOP_TRACK, WORD_LOCK_CFG, WORD_MON_CFG, WORD_MON_LEVEL,
+              WORD_MON_OVR, WORD_DWELL_CFG, WORD_CHANGE_CFG, WORD_CENTRE_CFG};
+    values = '{lms_tb_ctrl(3'b000, lms_tb_all_types(env)), 32'h000F_0D0C, 32'h2000_0820,
+               32'h0004_0905, 32'h0070_0012, 32'h8000_0004, 32'h1008_0402, 32'h0010_0100,
+               32'h0100_0100};
+    foreach (words[i]) begin
+      void'(env.reg_model.lookup(APB_ADDR_W'(REG_CONV_BASE + 4 * words[i]), info));
+      lms_tb_write(env, APB_ADDR_W'(REG_CONV_BASE + 4 * words[i]), values[i]);
+      three_way(words[i], info.reset_value, info.name);
+    end
+    report_worst("three-way configuration");
+    lms_tb_check_registers(env, "after the recoveries");
+    stream_tb_finish(env);
+  endtask
+
   // Counter clears by write, each field on its own bit and byte strobe
   task automatic count_write(bit [31:0] data, bit [3:0] strb, int unsigned corrections,
                              int unsigned recoveries, string what);
@@ -720,6 +743,137 @@ class scrub_test;
     stream_tb_finish(env);
   endtask
 
+  // Edge of the scrubber's next write slot for a word at or after an edge. The scrubber writes
+  // word w on the edges congruent to w plus a phase modulo the pass, which one rewrite shows.
+  function longint unsigned visit_edge(int unsigned word, longint unsigned after,
+                                       longint unsigned phase_edge, int unsigned phase_word);
+    longint unsigned offset;
+    offset = (after + STORE_WORDS * 64 - phase_edge + phase_word - word) % STORE_WORDS;
+    return offset == 0 ? after : after + STORE_WORDS - offset;
+  endfunction
+
+  // A three-way disagreement and a bridge write of the same word, the write aimed around the
+  // recovery's edge X. A write that lands by the read edge X - 1 repairs the word, so there is no
+  // recovery. A write aimed at X loses the port, waits one edge and lands after the recovery, and
+  // a later one lands after it too. The word ends with the written value every time.
+  task automatic run_recovery_meets_apb();
+    int unsigned words[$];
+    int unsigned word;
+    int unsigned phase_word;
+    longint unsigned phase_edge;
+    longint unsigned upset_edge;
+    longint unsigned recovery_edge;
+    longint unsigned target;
+    longint unsigned call_edge;
+    longint bridge_edge;
+    longint recovered;
+    int delay;
+    int aim;
+    int unsigned width;
+    int unsigned first_bit;
+    int unsigned second_bit;
+    int unsigned cycles;
+    int unsigned waited;
+    int unsigned repaired;
+    int unsigned later;
+    int unsigned scrubs_before;
+    int unsigned recoveries_before;
+    bit [31:0] value;
+    bit [31:0] read_back;
+    elb_reg_info_t info;
+
+    setup();
+    quiet_words(words);
+    // The recovery of LOOP_TRACK has a test of its own, scrub_three_way_config
+    foreach (words[i]) if (words[i] == WORD_LOOP_TRACK) words.delete(i);
+    scrubs_before = watch.by_source[REQ_SCRUB];
+    recoveries_before = watch.by_source[REQ_RECOVERY];
+
+    // Phase of the pass from one rewrite
+    phase_word = words[$urandom_range(words.size() - 1)];
+    upset_edge = edge_now();
+    single_upset(phase_word, "phase");
+    if (watch.first_edge(phase_word, REQ_SCRUB, upset_edge) < 0) begin
+      fail("no scrub rewrite to take the phase from");
+      return;
+    end
+    phase_edge = longint'(watch.first_edge(phase_word, REQ_SCRUB, upset_edge));
+
+    delay = 4;
+    waited = 0;
+    repaired = 0;
+    later = 0;
+    for (int trial = 0; trial < 60; trial++) begin
+      word = words[$urandom_range(words.size() - 1)];
+      value = new_value(word);
+      recovery_edge = visit_edge(word, edge_now() + longint'(delay) + 12, phase_edge, phase_word);
+      // The upset must come after the read of the pass before
+      while (edge_now() + STORE_WORDS < recovery_edge + 2) env.wait_adc(1);
+      width = upset_widths[site_of[word]];
+      first_bit = $urandom_range(width - 1);
+      do second_bit = $urandom_range(width - 1); while (second_bit == first_bit);
+      upset_edge = edge_now();
+      word_upset(site_of[word], 32'd1 << first_bit, 32'd1 << second_bit, 32'd0);
+
+      // Aim the write at X - 2 .. X + 1, at X more often
+      aim = (trial % 2 == 0) ? 0 : int'($urandom_range(3)) - 2;
+      target = longint'(recovery_edge) + longint'(aim);
+      while (env.conv.next_beat() + longint'(delay) < target) begin
+        @(posedge env.adc_vif.clk);
+        #1;
+      end
+      #($urandom_range(10000) * 1ps);
+      call_edge = env.conv.next_beat();
+      lms_tb_write(env, APB_ADDR_W'(REG_CONV_BASE + 4 * word), value);
+      bridge_edge = watch.first_edge(word, REQ_BRIDGE, upset_edge);
+      if (bridge_edge < 0) begin
+        fail($sformatf("trial %0d: the write of word %0d never reached the store probe", trial, word));
+        continue;
+      end
+      wait_agree(word, 300, cycles);
+      env.wait_adc(40);
+      recovered = watch.first_edge(word, REQ_RECOVERY, upset_edge);
+
+      if (longint'(bridge_edge) <= longint'(recovery_edge) - 1) begin
+        repaired++;
+        if (recovered >= 0)
+          fail($sformatf("trial %0d: word %0d written on edge %0d, by the read edge of its recovery slot %0d, and still recovered on edge %0d",
+                         trial, word, bridge_edge, recovery_edge, recovered));
+      end else begin
+        if (recovered != longint'(recovery_edge))
+          fail($sformatf("trial %0d: word %0d in three-way disagreement, recovery expected on edge %0d, seen on %0d, bridge write on %0d",
+                         trial, word, recovery_edge, recovered, bridge_edge));
+        else if (longint'(bridge_edge) == longint'(recovery_edge) + 1 && aim <= 0) waited++;
+        else later++;
+      end
+      if (!copies_agree(word) || copy_value(word) != stored_form(word, value))
+        fail($sformatf("trial %0d: word %0d holds 0x%08h after a write of 0x%08h", trial, word,
+                       copy_value(word), value));
+      void'(env.reg_model.lookup(APB_ADDR_W'(REG_CONV_BASE + 4 * word), info));
+      lms_tb_read(env, APB_ADDR_W'(REG_CONV_BASE + 4 * word), read_back);
+      if (read_back != (value & info.write_mask))
+        fail($sformatf("trial %0d: word %0d reads 0x%08h after a write of 0x%08h", trial, word,
+                       read_back, value));
+      if (env.cfg.verbose)
+        $display("scrub: trial %0d: word %0d recovery slot %0d, aimed %0d, bridge write %0d, recovery %0d",
+                 trial, word, recovery_edge, target, bridge_edge, recovered);
+      delay = int'(bridge_edge - longint'(call_edge));
+      if (bridge_edge == longint'(recovery_edge) + 1 && aim == 0) delay--;
+      if (trial % 8 == 7) begin
+        clear_tmr_alarm();
+        env.wait_adc(HEALTH_MAILBOX_EDGES);
+      end
+    end
+    $display("scrub: recovery against bridge writes: repaired by the write %0d, write waited for the recovery %0d, write after the recovery %0d",
+             repaired, waited, later);
+    if (waited == 0 || repaired == 0) fail("the writes never met the recovery edge and the edges before it; stimulus error");
+    check_counts(watch.by_source[REQ_SCRUB] - scrubs_before,
+                 watch.by_source[REQ_RECOVERY] - recoveries_before, "recovery against bridge writes");
+    if (watch.stale != 0) fail($sformatf("%0d stale scrub rewrites", watch.stale));
+    lms_tb_check_registers(env, "after the recoveries");
+    stream_tb_finish(env);
+  endtask
+
   // Converter reset while an upset waits for the scrubber, then an access in the first
   // system cycle after it
   task automatic run_adc_reset();
@@ -803,6 +957,8 @@ task automatic scrub_run_test(string name, elb_env env, output bit known);
     "scrub_collide_lms": test.run_collide_lms();
     "scrub_collide_recovery": test.run_collide_recovery();
     "scrub_adc_reset": test.run_adc_reset();
+    "scrub_recovery_apb": test.run_recovery_meets_apb();
+    "scrub_three_way_config": test.run_three_way_config();
     default: known = 1'b0;
   endcase
 endtask
