@@ -506,9 +506,9 @@ task automatic lms_hold_disable(elb_env env);
   lms_tb_finish(env);
 endtask
 
-// Converter reset in mid-window, a converter-side write in the first system cycle after it,
-// and the loops running again from identity
-task automatic lms_adc_reset(elb_env env);
+// Converter reset in mid-window, or inside a step sequence after its first slot, a converter-side
+// write in the first system cycle after it, and the loops running again from identity
+task automatic lms_adc_reset(elb_env env, bit in_sequence = 1'b0);
   bit [2:0] all;
   bit slverr;
   bit [31:0] value;
@@ -523,9 +523,14 @@ task automatic lms_adc_reset(elb_env env);
     // Pulses stop first, so no pulse is in flight at the reset
     env.conv.sync_enable = 1'b0;
     env.wait_adc(100);
-    while (env.lms_model.window_count[LOOP_OFFSET] < 60 || env.lms_model.window_count[LOOP_OFFSET] > 200 ||
-           env.lms_model.seq_running)
-      @(posedge env.adc_vif.clk);
+    if (in_sequence)
+      while (!env.lms_model.seq_running ||
+             env.lms_model.last_edge < env.lms_model.seq_close + 2 + longint'(round))
+        @(posedge env.adc_vif.clk);
+    else
+      while (env.lms_model.window_count[LOOP_OFFSET] < 60 || env.lms_model.window_count[LOOP_OFFSET] > 200 ||
+             env.lms_model.seq_running)
+        @(posedge env.adc_vif.clk);
     #($urandom_range(6000) * 1ps);
     env.clear_of_edges();
     env.set_adc_reset(1'b1);
@@ -1417,6 +1422,50 @@ task automatic lms_skew_zero_sum(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// Landing delay of a converter-side write, by phase of the two clocks. They run at 5:6, so a write
+// started just after converter edge n lands a number of edges later that depends on n mod 5, and
+// the table follows the slow drift of that phase as the writes go on.
+typedef int lms_tb_delays_t[5];
+
+// Fills the table from writes of LOOP_ACQ with the value it holds, which change nothing
+task automatic lms_tb_learn_delays(elb_env env, ref lms_tb_delays_t delays);
+  longint unsigned call_edge;
+  int unsigned bridge_before;
+  foreach (delays[i]) delays[i] = 4;
+  for (int i = 0; i < 15; i++) begin
+    env.wait_adc($urandom_range(1, 7));
+    #1;
+    bridge_before = env.lms_model.bridge_writes.size();
+    call_edge = env.conv.next_beat();
+    lms_tb_write(env, REG_LOOP_ACQ, env.lms_model.store[TB_WORD_LOOP_ACQ]);
+    if (env.lms_model.bridge_writes.size() != bridge_before)
+      delays[call_edge%5] = int'(env.lms_model.bridge_writes[$].edge_number - call_edge);
+  end
+  $display("lms: landing delays by phase %0d %0d %0d %0d %0d", delays[0], delays[1], delays[2],
+           delays[3], delays[4]);
+endtask
+
+// Writes a converter register so that it lands on the target edge if the table holds, and
+// returns the edge it landed on, or 0 when it never reached the store probe
+task automatic lms_tb_aimed_write(elb_env env, ref lms_tb_delays_t delays,
+                                  input longint unsigned target, bit [APB_ADDR_W-1:0] addr,
+                                  bit [31:0] value, output longint unsigned landed);
+  longint unsigned call_edge;
+  int unsigned bridge_before;
+  forever begin
+    call_edge = env.conv.next_beat();
+    if (call_edge + longint'(delays[call_edge%5]) >= target) break;
+    @(posedge env.adc_vif.clk);
+    #1;
+  end
+  bridge_before = env.lms_model.bridge_writes.size();
+  lms_tb_write(env, addr, value);
+  landed = 0;
+  if (env.lms_model.bridge_writes.size() == bridge_before) return;
+  landed = env.lms_model.bridge_writes[$].edge_number;
+  delays[call_edge%5] = int'(landed - call_edge);
+endtask
+
 // Enable 0 and hold 1 of one loop type written together, in mid-window, with a coefficient of
 // the type locked in the middle of its dwell. The clear wins over the hold: the window and every
 // state of the type go back to reset at once, and when the type is enabled again its first step
@@ -1537,22 +1586,23 @@ task automatic lms_clear_over_hold(elb_env env);
   lms_tb_finish(env);
 endtask
 
-// A locked offset whose next step ends its change block over the bound, so the step would be a
-// drop, loses its slot to a bridge write of the same coefficient. The step is dropped whole: the
-// written value stays, the state is that of the write (reset), and no drop alarm or drop count
-// follows. Even rounds aim at the step that would drop gear 1, odd rounds let that drop happen,
-// check its alarm, and aim at the next one, which would drop at gear 0. Each round moves the
-// mismatch far from where the offset locked.
+// A locked coefficient whose next step ends its change block over the bound, so the step would be
+// a drop, loses its slot to a bridge write of the same coefficient. The step is dropped whole:
+// the written value stays, the state is that of the write (reset), and no drop alarm or drop
+// count follows. Even rounds aim at the step that would drop gear 1, odd rounds let that drop
+// happen, check its alarm, and aim at the next one, which would drop at gear 0. Each round moves
+// the mismatch far from where the coefficient locked. +LOOP_TYPE=1 takes g_1 instead of o_0,
+// with centring held off by a wide dead band so that no later slot moves the written value. Gain
+// steps wander too much at gear 0 to predict a drop there, so g_1 is tried at gear 1 only.
 task automatic lms_drop_bridge_write(elb_env env);
   int c;
+  int k;
+  int t;
   int dir;
-  int delay;
-  int delay_votes[int];
-  int best;
+  lms_tb_delays_t delays;
   int unsigned want_gear;
   int unsigned hits[2];
   int unsigned tries;
-  int unsigned bridge_before;
   int unsigned slot_drops_before;
   int unsigned seen_drops;
   bit would_drop;
@@ -1562,7 +1612,6 @@ task automatic lms_drop_bridge_write(elb_env env);
   longint value;
   longint unsigned close;
   longint unsigned target;
-  longint unsigned call_edge;
   longint unsigned landed;
   longint unsigned clear_edge;
   longint unsigned read_edge;
@@ -1573,50 +1622,38 @@ task automatic lms_drop_bridge_write(elb_env env);
   bit [31:0] alarm;
   elb_apb_access_t item;
 
-  c = COEF_OFFSET0;
+  t = LOOP_OFFSET;
+  if ($value$plusargs("LOOP_TYPE=%d", t) && t != LOOP_OFFSET && t != LOOP_GAIN)
+    env.fail($sformatf("lms: LOOP_TYPE=%0d, this test takes offsets (0) or gains (1)", t));
+  c = t == LOOP_GAIN ? COEF_GAIN0 + 1 : COEF_OFFSET0;
+  k = c % SUBADCS;
   lms_tb_small_mismatch(env);
-  env.conv.offset_error[0] = 6.0;
+  if (t == LOOP_GAIN) env.conv.gain_error[k] = 0.002;
+  else env.conv.offset_error[k] = 6.0;
   lms_tb_setup(env);
   lms_tb_short_ladder(env, 17, 1, 16, 8);
+  if (t == LOOP_GAIN) lms_tb_write(env, TB_REG_CENTRE_CFG, 32'hFFFF_FFFF);
 
-  // Landing delay of a converter-side write, from writes of LOOP_ACQ with its own value, started
-  // the way the aimed ones are: at a random point of the cycle after a target edge
-  for (int i = 0; i < 8; i++) begin
-    target = env.conv.next_beat() + 30;
-    while (env.conv.next_beat() + 6 < target) begin
-      @(posedge env.adc_vif.clk);
-      #1;
-    end
-    #($urandom_range(10000) * 1ps);
-    bridge_before = env.lms_model.bridge_writes.size();
-    call_edge = env.conv.next_beat();
-    lms_tb_write(env, REG_LOOP_ACQ, env.lms_model.store[TB_WORD_LOOP_ACQ]);
-    if (env.lms_model.bridge_writes.size() == bridge_before) continue;
-    delay = int'(env.lms_model.bridge_writes[$].edge_number - call_edge);
-    if (delay_votes.exists(delay)) delay_votes[delay]++;
-    else delay_votes[delay] = 1;
-  end
-  best = -1;
-  foreach (delay_votes[d]) if (best < 0 || delay_votes[d] > delay_votes[best]) best = d;
-  delay = best < 0 ? 6 : best;
-  $display("lms: landing delay of a converter-side write %0d edges", delay);
+  lms_tb_learn_delays(env, delays);
 
-  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001 << t));
   hits[0] = 0;
   hits[1] = 0;
   tries = 0;
-  for (int round = 0; round < 10 && (hits[0] == 0 || hits[1] == 0); round++) begin
-    want_gear = (round % 2 == 0) ? 1 : 0;
+  for (int round = 0; round < 10 && (hits[1] == 0 || (t == LOOP_OFFSET && hits[0] == 0)); round++) begin
+    want_gear = (round % 2 == 0 || t == LOOP_GAIN) ? 1 : 0;
     if (hits[want_gear] != 0) continue;
     lms_tb_wait_gear(env, c, 1, 400 * VOTE_WINDOW, "ladder before the mismatch moves");
     lms_tb_wait_quiet(env);
 
-    // The mismatch moves between 6 and 60 LSB, so the steps go one way for dozens of windows
-    env.conv.offset_error[0] = env.conv.offset_error[0] > 30.0 ? 6.0 : 60.0;
+    // The mismatch moves between 6 and 60 LSB of offset or 0.2% and 3% of gain, so the steps go
+    // one way for dozens of windows
+    if (t == LOOP_GAIN) env.conv.gain_error[k] = env.conv.gain_error[k] > 0.01 ? 0.002 : 0.03;
+    else env.conv.offset_error[k] = env.conv.offset_error[k] > 30.0 ? 6.0 : 60.0;
     seen_drops = env.lms_model.drop_events.size();
 
     // Before each close, the model's state says whether the next step ends the change block
-    // over the bound. The direction is that of the window sum so far, which an error of 50 LSB
+    // over the bound. The direction is that of the window sum so far, which an error that large
     // does not turn in the last few dozen beats.
     aimed = 1'b0;
     limit = env.conv.next_beat() + 200 * VOTE_WINDOW;
@@ -1624,8 +1661,8 @@ task automatic lms_drop_bridge_write(elb_env env);
       do begin
         @(posedge env.adc_vif.clk);
         #1;
-        close = env.lms_model.close_estimate(LOOP_OFFSET);
-      end while ((close == 0 || close < env.lms_model.last_edge + delay + 20) &&
+        close = env.lms_model.close_estimate(t);
+      end while ((close == 0 || close < env.lms_model.last_edge + 30) &&
                  env.conv.next_beat() < limit);
 
       // A drop that was let through raises the drop alarm
@@ -1636,17 +1673,17 @@ task automatic lms_drop_bridge_write(elb_env env);
         env.wait_adc(200);
         lms_tb_read(env, REG_ALARM, alarm);
         if (!alarm[TB_ALARM_DROP])
-          env.fail($sformatf("lms: ALARM 0x%08h: no drop alarm after offset 0 dropped at gear %0d on edge %0d",
-                             alarm, drop.gear_before, drop.edge_number));
-        $display("lms: offset 0 dropped at gear %0d on edge %0d, ALARM 0x%08h", drop.gear_before,
-                 drop.edge_number, alarm);
+          env.fail($sformatf("lms: ALARM 0x%08h: no drop alarm after coefficient %0d dropped at gear %0d on edge %0d",
+                             alarm, c, drop.gear_before, drop.edge_number));
+        $display("lms: coefficient %0d dropped at gear %0d on edge %0d, ALARM 0x%08h", c,
+                 drop.gear_before, drop.edge_number, alarm);
       end
       if (!env.lms_model.state[c].locked || env.lms_model.seq_running) continue;
-      close = env.lms_model.close_estimate(LOOP_OFFSET);
-      if (close == 0 || close < env.lms_model.last_edge + delay + 10) continue;
+      close = env.lms_model.close_estimate(t);
+      if (close == 0 || close < env.lms_model.last_edge + 20) continue;
 
       prior = env.lms_model.state[c];
-      dir = elb_lms_model::sgn(env.lms_model.window_sum[LOOP_OFFSET][0]);
+      dir = elb_lms_model::sgn(env.lms_model.window_sum[t][k]);
       would_drop = dir != 0 && prior.gear == want_gear &&
           prior.change_steps + 1 >= env.lms_model.change_steps() &&
           elb_lms_model::absolute(prior.change_net + dir) > int'(env.lms_model.change_bound());
@@ -1655,39 +1692,30 @@ task automatic lms_drop_bridge_write(elb_env env);
         continue;
       end
 
-      // Clear the drop alarm, then land a write of the offset on its slot, away from the step
+      // Clear the drop alarm, then land a write of the coefficient on its slot, away from the step
       lms_tb_write(env, REG_ALARM, 32'h1 << TB_ALARM_DROP);
       clear_edge = env.lms_model.last_edge;
       target = close + 2;
-      while (env.conv.next_beat() + longint'(delay) < target) begin
-        @(posedge env.adc_vif.clk);
-        #1;
-      end
-      #($urandom_range(10000) * 1ps);
-      value = elb_lms_model::limit(env.lms_model.coef_value(c) - dir * 1024, OFFSET_MIN,
-                                   OFFSET_MAX);
+      value = elb_lms_model::limit(env.lms_model.coef_value(c) - dir * 1024,
+                                   elb_lms_model::coef_low(c), elb_lms_model::coef_high(c));
       slot_drops_before = env.lms_model.drops_same;
-      bridge_before = env.lms_model.bridge_writes.size();
-      call_edge = env.conv.next_beat();
-      lms_tb_write(env, lms_tb_coef_addr(c), 32'(value));
+      lms_tb_aimed_write(env, delays, target, lms_tb_coef_addr(c), 32'(value), landed);
       aimed = 1'b1;
       tries++;
-      if (env.lms_model.bridge_writes.size() == bridge_before) begin
+      if (landed == 0) begin
         env.fail("lms: an accepted coefficient write never reached the store probe");
         break;
       end
-      landed = env.lms_model.bridge_writes[$].edge_number;
-      delay = int'(landed - call_edge);
-      $display("lms: round %0d: offset 0 at gear %0d, change block %0d steps net %0d, direction %0d; write landed on edge %0d, slot on %0d",
-               round, prior.gear, prior.change_steps, prior.change_net, dir, landed, target);
+      $display("lms: round %0d: coefficient %0d at gear %0d, change block %0d steps net %0d, direction %0d; write landed on edge %0d, slot on %0d",
+               round, c, prior.gear, prior.change_steps, prior.change_net, dir, landed, target);
       if (landed != target || env.lms_model.drops_same == slot_drops_before) begin
         // A write that missed the slot leaves the step, and a drop it made raises the alarm
         if (landed > target && env.lms_model.drop_between(target, target)) begin
           env.wait_adc(200);
           lms_tb_read(env, REG_ALARM, alarm);
           if (!alarm[TB_ALARM_DROP])
-            env.fail($sformatf("lms: ALARM 0x%08h: no drop alarm after offset 0 dropped on edge %0d",
-                               alarm, target));
+            env.fail($sformatf("lms: ALARM 0x%08h: no drop alarm after coefficient %0d dropped on edge %0d",
+                               alarm, c, target));
           else $display("lms: the write missed and the step dropped, with the drop alarm");
         end
         break;
@@ -1707,10 +1735,10 @@ task automatic lms_drop_bridge_write(elb_env env);
       env.wait_adc(40);
       lms_tb_read(env, lms_tb_coef_addr(c), read_value);
       if (read_value != 32'(value))
-        env.fail($sformatf("lms: offset 0 reads 0x%08h after its step was dropped, written 0x%08h",
-                           read_value, 32'(value)));
+        env.fail($sformatf("lms: coefficient %0d reads 0x%08h after its step was dropped, written 0x%08h",
+                           c, read_value, 32'(value)));
       lms_tb_read_loop(env, c, state_value, gear_value, "after the dropped step");
-      if (state_value != {19'd0, 5'(env.lms_model.acq_exponent(LOOP_OFFSET)), 8'd0} ||
+      if (state_value != {19'd0, 5'(env.lms_model.acq_exponent(t)), 8'd0} ||
           gear_value != 0)
         env.fail($sformatf("lms: after the dropped step: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
                            state_value, gear_value));
@@ -1721,7 +1749,7 @@ task automatic lms_drop_bridge_write(elb_env env);
       item = env.apb.last();
       read_edge = env.conv.last_edge_before(item.ready_time);
       if (env.lms_model.drop_between(clear_edge, read_edge))
-        $display("lms: another offset dropped since the clear; the alarm is not checked this round");
+        $display("lms: another coefficient dropped since the clear; the alarm is not checked this round");
       else if (alarm[TB_ALARM_DROP])
         env.fail($sformatf("lms: ALARM 0x%08h: drop alarm after a step at gear %0d that lost its slot to a bridge write",
                            alarm, prior.gear));
@@ -1729,9 +1757,340 @@ task automatic lms_drop_bridge_write(elb_env env);
   end
   $display("lms: %0d writes aimed, a would-be drop step dropped %0d times at gear 1 and %0d at gear 0",
            tries, hits[1], hits[0]);
-  if (hits[1] == 0 || hits[0] == 0)
-    env.fail("lms: no bridge write met a step that would have dropped at gear 1 and at gear 0; stimulus error");
+  if (hits[1] == 0 || (t == LOOP_OFFSET && hits[0] == 0))
+    env.fail("lms: no bridge write met a step that would have dropped at gear 1 and, for offsets, at gear 0; stimulus error");
   lms_tb_check_registers(env, "after the dropped steps");
+  lms_tb_finish(env);
+endtask
+
+// A bridge write that lands on the snapshot cycle of o_0's decision slot. The slot's step ended a
+// lock block in LOCKED, so a snapshot is due on the edge after the step. A write of the snapshot
+// word itself wins and the snapshot is dropped, so the written value stays. A write of the
+// coefficient makes the snapshot wait one edge, and it then copies the written value, while the
+// write returns the state to reset. Even rounds aim the first kind, odd rounds the second.
+task automatic lms_snapshot_write(elb_env env);
+  int c;
+  int dir;
+  lms_tb_delays_t delays;
+  int unsigned kind;
+  int unsigned hits[2];
+  int unsigned tries;
+  bit due;
+  bit aimed;
+  elb_lms_state_t prior;
+  longint value;
+  longint unsigned close;
+  longint unsigned target;
+  longint unsigned landed;
+  longint unsigned limit;
+  bit [APB_ADDR_W-1:0] addr;
+  bit [31:0] read_value;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  elb_lms_write_t est_writes[$];
+  bit watching;
+  bit snapshot_seen;
+
+  c = COEF_OFFSET0;
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  lms_tb_short_ladder(env, 2, 2);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(env.probe_vif.mon_cb);
+      if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          env.probe_vif.mon_cb.store_write_source == REQ_LMS)
+        est_writes.push_back(elb_lms_write_t'{env.probe_vif.mon_cb.edge_count,
+                                              int'(env.probe_vif.mon_cb.store_write_index),
+                                              env.probe_vif.mon_cb.store_write_data});
+    end
+  join_none
+
+  lms_tb_learn_delays(env, delays);
+  hits[0] = 0;
+  hits[1] = 0;
+  tries = 0;
+  limit = env.conv.next_beat() + 400 * VOTE_WINDOW;
+  while ((hits[0] < 2 || hits[1] < 2) && env.conv.next_beat() < limit) begin
+    kind = hits[0] <= hits[1] ? 0 : 1;
+
+    // Before each close: o_0 locked, and the next step ends its lock block
+    do begin
+      @(posedge env.adc_vif.clk);
+      #1;
+      close = env.lms_model.close_estimate(LOOP_OFFSET);
+    end while ((close == 0 || close < env.lms_model.last_edge + 30) &&
+               env.conv.next_beat() < limit);
+    prior = env.lms_model.state[c];
+    dir = elb_lms_model::sgn(env.lms_model.window_sum[LOOP_OFFSET][0]);
+    due = prior.locked && dir != 0 && prior.lock_steps + 1 >= env.lms_model.lock_steps();
+    if (!due) begin
+      while (env.lms_model.last_edge < close + 4) @(posedge env.adc_vif.clk);
+      continue;
+    end
+
+    // The step lands on close + 2 and the snapshot is due on close + 3
+    target = close + 3;
+    if (kind == 0) begin
+      addr = lms_tb_coef_addr(c) + APB_ADDR_W'(4 * TB_WORD_SNAP0);
+      value = elb_lms_model::limit(env.lms_model.snap_value(c) + 4000, OFFSET_MIN, OFFSET_MAX);
+    end else begin
+      addr = lms_tb_coef_addr(c);
+      value = elb_lms_model::limit(env.lms_model.coef_value(c) - dir * 1024, OFFSET_MIN, OFFSET_MAX);
+    end
+    lms_tb_aimed_write(env, delays, target, addr, 32'(value), landed);
+    tries++;
+    if (landed == 0) begin
+      env.fail("lms: an accepted write never reached the store probe");
+      break;
+    end
+    env.wait_adc(10);
+
+    // The step of the slot must have landed on close + 2, and the snapshot was due
+    if (landed != target || env.lms_model.seq_close != close) continue;
+    if (env.lms_model.state_history[c].size() == 0) continue;
+    snapshot_seen = 1'b0;
+    foreach (est_writes[i])
+      if (est_writes[i].edge_number > close && est_writes[i].index == tb_snap_word(c)) begin
+        snapshot_seen = 1'b1;
+        if (kind == 0)
+          env.fail($sformatf("lms: snapshot of o_0 written on edge %0d although a bridge write of the snapshot word took edge %0d",
+                             est_writes[i].edge_number, landed));
+        else if (est_writes[i].edge_number != target + 1 || est_writes[i].value != 32'(value))
+          env.fail($sformatf("lms: snapshot of o_0 <= 0x%08h on edge %0d, expected the written 0x%08h on edge %0d",
+                             est_writes[i].value, est_writes[i].edge_number, 32'(value), target + 1));
+      end
+    if (kind == 1 && !snapshot_seen)
+      env.fail($sformatf("lms: no snapshot of o_0 after a bridge write of o_0 on its snapshot edge %0d",
+                         target));
+    $display("lms: %s written on the snapshot edge %0d of o_0", kind == 0 ? "SNAP_OFFSET0" : "OFFSET0",
+             target);
+    hits[kind]++;
+
+    lms_tb_read(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * TB_WORD_SNAP0), read_value);
+    if (read_value != 32'(value))
+      env.fail($sformatf("lms: SNAP_OFFSET0 reads 0x%08h, expected 0x%08h", read_value, 32'(value)));
+    if (kind == 1) begin
+      lms_tb_read_loop(env, c, state_value, gear_value, "after a write on the snapshot edge");
+      if (state_value != {19'd0, 5'(env.lms_model.acq_exponent(LOOP_OFFSET)), 8'd0} ||
+          gear_value != 0)
+        env.fail($sformatf("lms: o_0 written on its snapshot edge: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                           state_value, gear_value));
+    end
+  end
+  watching = 1'b0;
+  $display("lms: %0d writes aimed, snapshot word written on the snapshot edge %0d times, coefficient %0d times",
+           tries, hits[0], hits[1]);
+  if (hits[0] == 0 || hits[1] == 0)
+    env.fail("lms: the writes did not meet the snapshot edge with both words; stimulus error");
+  lms_tb_check_registers(env, "after the snapshot writes");
+  lms_tb_finish(env);
+endtask
+
+// Coefficient writes and the loop state. A write while the coefficient's type is held, or
+// disabled, lands and returns the state to reset, and the loop steps from the written value once
+// released. A write of the value already held restarts the state too. A write with every byte
+// strobe off changes nothing and restarts nothing, which the model's history of LOOP_STATE shows
+// since the model restarts a state only on a store write. Gains, and skews as well in GOS.
+task automatic lms_write_rules(elb_env env);
+  int c;
+  int t;
+  bit [2:0] all;
+  bit [2:0] type_bit;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  int unsigned bridge_before;
+  bit [31:0] value;
+  bit [31:0] reset_state;
+  bit slverr;
+  longint written;
+  elb_apb_access_t item;
+
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  all = lms_tb_all_types(env);
+  lms_tb_short_ladder(env, 2, 3);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+
+  for (t = LOOP_GAIN; t < env.lms_model.loop_types(); t++) begin
+    type_bit = 3'b001 << t;
+    c = t * SUBADCS + $urandom_range(1, SUBADCS - 1);
+    reset_state = {19'd0, 5'(env.lms_model.acq_exponent(t)), 8'd0};
+
+    // Held, then disabled: the write lands and the state is reset
+    for (int round = 0; round < 2; round++) begin
+      lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, $sformatf("%s ladder", lms_tb_type_name(t)));
+      if (round == 0) lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all, type_bit));
+      else lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all & ~type_bit));
+      env.wait_adc(20);
+      written = elb_lms_model::limit(env.lms_model.coef_value(c) + ($urandom_range(1) ? 600 : -600),
+                                     elb_lms_model::coef_low(c), elb_lms_model::coef_high(c));
+      lms_tb_write(env, lms_tb_coef_addr(c), 32'(written));
+      lms_tb_read(env, lms_tb_coef_addr(c), value);
+      if (value != 32'(written))
+        env.fail($sformatf("lms: coefficient %0d reads 0x%08h after a write of 0x%08h with its type %s",
+                           c, value, 32'(written), round == 0 ? "held" : "disabled"));
+      lms_tb_read_loop(env, c, state_value, gear_value, "write with the type held or disabled");
+      if (state_value != reset_state || gear_value != 0)
+        env.fail($sformatf("lms: coefficient %0d written with its type %s: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                           c, round == 0 ? "held" : "disabled", state_value, gear_value));
+      lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+      lms_tb_wait_windows(env, t, 2);
+    end
+
+    // The value already held
+    lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, $sformatf("%s ladder", lms_tb_type_name(t)));
+    lms_tb_wait_quiet(env);
+    lms_tb_write(env, lms_tb_coef_addr(c), env.lms_model.store[tb_coef_word(c)]);
+    lms_tb_read_loop(env, c, state_value, gear_value, "write of the value held");
+    if (state_value != reset_state || gear_value != 0)
+      env.fail($sformatf("lms: coefficient %0d written with the value it held: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                         c, state_value, gear_value));
+
+    // No byte strobe: no store write, and the state goes on as the model has it
+    lms_tb_wait_gear(env, c, 1, 100 * VOTE_WINDOW, $sformatf("%s ladder", lms_tb_type_name(t)));
+    lms_tb_wait_quiet(env);
+    bridge_before = env.lms_model.bridge_writes.size();
+    item = '{default: 0};
+    item.write = 1'b1;
+    item.addr = lms_tb_coef_addr(c);
+    item.wdata = 32'(elb_lms_model::coef_low(c));
+    item.strb = 4'h0;
+    env.apb.access(item);
+    if (item.slverr || item.timed_out)
+      env.fail($sformatf("lms: write with no strobes to coefficient %0d did not complete normally", c));
+    if (env.lms_model.bridge_writes.size() != bridge_before)
+      env.fail($sformatf("lms: a write with no strobes to coefficient %0d reached the store", c));
+    lms_tb_read(env, lms_tb_coef_addr(c), value);
+    if (value != env.lms_model.store[tb_coef_word(c)])
+      env.fail($sformatf("lms: coefficient %0d reads 0x%08h after a write with no strobes, model 0x%08h",
+                         c, value, env.lms_model.store[tb_coef_word(c)]));
+    lms_tb_read_loop(env, c, state_value, gear_value, "after a write with no strobes");
+    if (!state_value[0])
+      env.fail($sformatf("lms: coefficient %0d left LOCKED after a write with no strobes: LOOP_STATE 0x%08h",
+                         c, state_value));
+  end
+  lms_tb_wait_windows(env, LOOP_GAIN, 2);
+  lms_tb_check_registers(env, "after the writes");
+  lms_tb_finish(env);
+endtask
+
+// sys_rst_n alone while every loop runs, once short and once long across a step sequence. The
+// estimator is on the converter side, so it keeps stepping through the reset: every step, the
+// coefficients, the loop states and frame lock come out as the model has them, and the accesses in
+// the first cycle after the release behave as for any system reset.
+task automatic lms_sys_reset(elb_env env);
+  bit [2:0] all;
+  bit [31:0] status;
+  int unsigned steps_before;
+  env.conv.randomize_mismatch(0.02, 30.0, 0.006, 0.5);
+  lms_tb_setup(env);
+  env.sb.drops_forbidden = 1'b0;
+  all = lms_tb_all_types(env);
+  lms_tb_short_ladder(env, 2, 3);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(all));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 3);
+
+  for (int unsigned round = 0; round < 2; round++) begin
+    // Round 0 at a random point of a window, round 1 inside a step sequence
+    if (round == 0) env.wait_adc($urandom_range(50, 250));
+    else
+      while (!env.lms_model.seq_running || env.lms_model.last_edge < env.lms_model.seq_close + 2)
+        @(posedge env.adc_vif.clk);
+    #($urandom_range(10000) * 1ps);
+    steps_before = env.lms_model.steps;
+    env.set_sys_reset(1'b1);
+    if (round == 1) env.wait_sys(300);
+    else #(10.417ns);
+    @(posedge env.sys_vif.clk);
+    #1;
+    env.set_sys_reset(1'b0);
+    stream_tb_sys_access_after_reset(env, "after sys_rst_n");
+    stream_tb_conv_access_after_reset(env, "after sys_rst_n");
+    env.wait_adc(600);
+    status = env.sys_vif.status;
+    if (status[STATUS_FRAME_LOCK] !== 1'b1) env.fail("lms: frame lock lost across a system reset");
+    $display("lms: round %0d: %0d steps checked since the reset", round,
+             env.lms_model.steps - steps_before);
+    lms_tb_check_registers(env, $sformatf("after system reset %0d", round));
+  end
+  if (env.lms_model.steps == 0) env.fail("lms: no step in the whole run; stimulus error");
+  lms_tb_finish(env, 1'b0);
+endtask
+
+// CENTRE_CFG written so that it lands after the close, among the gain decision slots. The
+// centring direction was registered with the close, so the window still centres with the old
+// dead band, and the new, wide band stops centring from the next window on.
+task automatic lms_centre_band_write(elb_env env);
+  lms_tb_delays_t delays;
+  longint unsigned close;
+  longint unsigned target;
+  longint unsigned landed;
+  int unsigned hits;
+  int unsigned centring_before;
+  int unsigned windows_before;
+  int dir;
+  longint g0_before;
+
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  // No lock, so no snapshot cycle moves the slots
+  lms_tb_write(env, REG_LOCK_CFG, 32'hFF00_00FF);
+  lms_tb_write(env, TB_REG_CENTRE_CFG, 32'h0000_0000);
+  lms_tb_write(env, REG_GAIN0 + 4, 32'(TB_LMS_GAIN_ONE + 6000));
+  lms_tb_learn_delays(env, delays);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b010));
+  lms_tb_wait_windows(env, LOOP_GAIN, 1);
+
+  hits = 0;
+  for (int attempt = 0; attempt < 12 && hits < 3; attempt++) begin
+    do begin
+      @(posedge env.adc_vif.clk);
+      #1;
+      close = env.lms_model.close_estimate(LOOP_GAIN);
+    end while (close == 0 || close < env.lms_model.last_edge + 30);
+    dir = elb_lms_model::sgn(env.lms_model.set_deviation(LOOP_GAIN));
+    if (dir == 0) begin
+      lms_tb_wait_windows(env, LOOP_GAIN, 1);
+      continue;
+    end
+
+    // Land the wide band on one of the three gain decision slots
+    target = close + 2 + longint'($urandom_range(2));
+    g0_before = env.lms_model.coef_value(COEF_GAIN0);
+    centring_before = env.lms_model.centring_steps;
+    windows_before = env.lms_model.windows[LOOP_GAIN];
+    lms_tb_aimed_write(env, delays, target, TB_REG_CENTRE_CFG, 32'hFFFF_FFFF, landed);
+    env.wait_adc(20);
+    if (landed <= close + 1 || landed > close + 4 || env.lms_model.seq_close != close) begin
+      lms_tb_write(env, TB_REG_CENTRE_CFG, 32'h0000_0000);
+      lms_tb_wait_windows(env, LOOP_GAIN, 1);
+      continue;
+    end
+    if (env.lms_model.coef_value(COEF_GAIN0) == g0_before ||
+        env.lms_model.centring_steps == centring_before)
+      env.fail($sformatf("lms: no centring in the window that closed on edge %0d, with the dead band written on edge %0d",
+                         close, landed));
+    $display("lms: dead band written on edge %0d after the close on edge %0d, g_0 %0d to %0d", landed,
+             close, g0_before, env.lms_model.coef_value(COEF_GAIN0));
+
+    // The next window does not centre
+    g0_before = env.lms_model.coef_value(COEF_GAIN0);
+    centring_before = env.lms_model.centring_steps;
+    lms_tb_wait_windows(env, LOOP_GAIN, 1);
+    env.wait_adc(20);
+    if (env.lms_model.centring_steps != centring_before ||
+        env.lms_model.coef_value(COEF_GAIN0) != g0_before)
+      env.fail("lms: the window after the wide dead band still centred");
+    hits++;
+    lms_tb_write(env, TB_REG_CENTRE_CFG, 32'h0000_0000);
+    lms_tb_wait_windows(env, LOOP_GAIN, 1);
+  end
+  if (hits == 0) env.fail("lms: no dead band write landed among the gain slots; stimulus error");
+  lms_tb_check_registers(env, "after the dead band writes");
   lms_tb_finish(env);
 endtask
 
@@ -1762,6 +2121,11 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_skew_zero_sum": lms_skew_zero_sum(env);
     "lms_clear_over_hold": lms_clear_over_hold(env);
     "lms_drop_bridge_write": lms_drop_bridge_write(env);
+    "lms_snapshot_write": lms_snapshot_write(env);
+    "lms_write_rules": lms_write_rules(env);
+    "lms_sys_reset": lms_sys_reset(env);
+    "lms_centre_band_write": lms_centre_band_write(env);
+    "lms_adc_reset_sequence": lms_adc_reset(env, 1'b1);
     default: known = 1'b0;
   endcase
 endtask
