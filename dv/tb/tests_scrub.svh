@@ -874,6 +874,122 @@ class scrub_test;
     stream_tb_finish(env);
   endtask
 
+  // A three-way disagreement in o_0 recovered on the edge of o_0's decision slot: the recovery
+  // wins the port, the step is dropped and o_0's loop state stays as it was. A recovery of
+  // another word on that edge makes the slot wait one edge and step then. The close is moved onto
+  // the scrubber's slot by over-range beats, which the loops skip, with MON_OVR set so that they
+  // never raise the gate.
+  task automatic run_recovery_meets_step();
+    int unsigned phase_word;
+    int unsigned word;
+    int unsigned kind;
+    int unsigned shift;
+    int unsigned hits[2];
+    int unsigned drops_before;
+    int unsigned first_bit;
+    int unsigned second_bit;
+    int unsigned width;
+    longint unsigned phase_edge;
+    longint unsigned upset_edge;
+    longint unsigned close;
+    longint unsigned recovery_edge;
+    longint unsigned beat;
+    longint unsigned limit;
+    longint recovered;
+    bit [31:0] state_before;
+    bit [31:0] gear_before;
+    bit [31:0] state_value;
+    bit [31:0] gear_value;
+
+    lms_tb_small_mismatch(env);
+    setup();
+    lms_tb_write(env, APB_ADDR_W'(REG_CONV_BASE + 4 * TB_WORD_MON_OVR), 32'h0064_00FF);
+    lms_tb_short_ladder(env, 2, 2);
+    lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+
+    phase_word = WORD_RUNAWAY_CFG;
+    upset_edge = edge_now();
+    single_upset(phase_word, "phase");
+    if (watch.first_edge(phase_word, REQ_SCRUB, upset_edge) < 0) begin
+      fail("no scrub rewrite to take the phase from");
+      return;
+    end
+    phase_edge = longint'(watch.first_edge(phase_word, REQ_SCRUB, upset_edge));
+
+    hits[0] = 0;
+    hits[1] = 0;
+    limit = env.conv.next_beat() + 300 * VOTE_WINDOW;
+    while ((hits[0] < 2 || hits[1] < 1) && env.conv.next_beat() < limit) begin
+      kind = hits[0] < 2 ? 0 : 1;
+      word = kind == 0 ? WORD_OFFSET : WORD_SNAP_GAIN + $urandom_range(1, SUBADCS - 1);
+      lms_tb_wait_gear(env, COEF_OFFSET0, 0, 100 * VOTE_WINDOW, "o_0 locked");
+
+      // Early in a window, far from any sequence
+      do begin
+        @(posedge env.adc_vif.clk);
+        #1;
+        close = env.lms_model.close_estimate(LOOP_OFFSET);
+      end while ((close == 0 || close < env.lms_model.last_edge + 160) &&
+                 env.conv.next_beat() < limit);
+
+      // Over-range beats, three apart, move the close onto the word's recovery slot
+      recovery_edge = visit_edge(word, close + 2, phase_edge, phase_word);
+      shift = int'(recovery_edge - (close + 2));
+      beat = env.conv.next_beat() + 8;
+      for (int i = 0; i < int'(shift); i++) env.conv.force_over_range[beat+3*i] = 16'h0002;
+      close += shift;
+
+      // Two copies upset after the scrubber's read of the pass before
+      while (edge_now() + 34 < recovery_edge) env.wait_adc(1);
+      state_before = env.lms_model.loop_state_word(COEF_OFFSET0);
+      gear_before = env.lms_model.loop_gear_word(COEF_OFFSET0);
+      drops_before = env.lms_model.drops_same;
+      width = upset_widths[site_of[word]];
+      first_bit = $urandom_range(width - 1);
+      do second_bit = $urandom_range(width - 1); while (second_bit == first_bit);
+      upset_edge = edge_now();
+      word_upset(site_of[word], 32'd1 << first_bit, 32'd1 << second_bit, 32'd0);
+      while (edge_now() < recovery_edge + 12) env.wait_adc(1);
+
+      recovered = watch.first_edge(word, REQ_RECOVERY, upset_edge);
+      if (recovered != longint'(recovery_edge))
+        fail($sformatf("word %0d: recovery expected on edge %0d, seen on %0d", word, recovery_edge,
+                       recovered));
+      if (env.lms_model.seq_close != close) begin
+        $display("scrub: the offset window closed on edge %0d, not on %0d; try again",
+                 env.lms_model.seq_close, close);
+        continue;
+      end
+      if (env.lms_model.decision_direction(COEF_OFFSET0) == 0) begin
+        $display("scrub: o_0 had a zero window sum, so no step to meet; try again");
+        continue;
+      end
+      if (kind == 0) begin
+        if (watch.count(WORD_OFFSET, REQ_LMS, close + 1, edge_now()) != 0)
+          fail($sformatf("o_0 stepped after a recovery took its slot on edge %0d", recovery_edge));
+        if (env.lms_model.drops_same == drops_before)
+          fail("the loop model saw no step dropped; stimulus error");
+        lms_tb_read_loop(env, COEF_OFFSET0, state_value, gear_value, "after the recovery on the slot");
+        if (state_value != state_before || gear_value != gear_before)
+          fail($sformatf("o_0 state changed by a step that lost its slot to a recovery: LOOP_STATE 0x%08h to 0x%08h, LOOP_GEAR 0x%08h to 0x%08h",
+                         state_before, state_value, gear_before, gear_value));
+      end else begin
+        if (watch.count(WORD_OFFSET, REQ_LMS, recovery_edge + 1, recovery_edge + 1) != 1)
+          fail($sformatf("o_0 did not step on edge %0d, after a recovery of word %0d took its slot",
+                         recovery_edge + 1, word));
+      end
+      $display("scrub: recovery of word %0d on the slot edge %0d of o_0, after %0d over-range beats",
+               word, recovery_edge, shift);
+      hits[kind]++;
+      clear_tmr_alarm();
+    end
+    if (hits[0] < 2 || hits[1] < 1)
+      fail($sformatf("recoveries met o_0's slot %0d times on its own word and %0d on another; stimulus error",
+                     hits[0], hits[1]));
+    lms_tb_check_registers(env, "after the recoveries");
+    lms_tb_finish(env);
+  endtask
+
   // Converter reset while an upset waits for the scrubber, then an access in the first
   // system cycle after it
   task automatic run_adc_reset();
@@ -959,6 +1075,7 @@ task automatic scrub_run_test(string name, elb_env env, output bit known);
     "scrub_adc_reset": test.run_adc_reset();
     "scrub_recovery_apb": test.run_recovery_meets_apb();
     "scrub_three_way_config": test.run_three_way_config();
+    "scrub_recovery_step": test.run_recovery_meets_step();
     default: known = 1'b0;
   endcase
 endtask
