@@ -1230,6 +1230,95 @@ class elb_regs_test;
     env.drain();
   endtask
 
+  // alarm_irq follows ALARM and ALARM_MASK one edge late: a write that ends on sys_clk edge e
+  // shows on alarm_irq from edge e + 1. And a read of STATUS returns the status port as it
+  // stands in the access's last cycle.
+  task test_irq_timing();
+    realtime edge_times[$];
+    bit irq_high[$];
+    bit [31:0] status_seen[$];
+    bit sampling;
+    bit slverr;
+    bit [31:0] data;
+    int e;
+    longint unsigned beat;
+    elb_apb_access_t item;
+
+    bring_up();
+    irq_allowed = 1'b1;
+    sampling = 1'b1;
+    fork
+      while (sampling) begin
+        @(env.sys_vif.mon_cb);
+        edge_times.push_back($realtime);
+        irq_high.push_back(env.sys_vif.mon_cb.alarm_irq === 1'b1);
+        status_seen.push_back(env.sys_vif.mon_cb.status);
+      end
+    join_none
+    apb.write(REG_ALARM_MASK, 32'h0, slverr);
+    apb.write(REG_ALARM, TB_ALARM_BITS, slverr);
+
+    for (int trial = 0; trial < 6; trial++) begin
+      // An over-range alarm under a mask that hides it
+      beat = future_beat(4);
+      over_range_on(beat, 16'h0001 << $urandom_range(15));
+      adc_cycles(40);
+      read_raw(REG_ALARM, data, slverr);
+      if (!data[ALARM_OVER_RANGE]) fail($sformatf("trial %0d: ALARM 0x%08h after an over-range beat", trial, data));
+      sys_cycles($urandom_range(1, 5));
+      if (irq_high[$]) fail($sformatf("trial %0d: alarm_irq high with every alarm masked", trial));
+
+      // Unmask, mask again, unmask, and clear: each change on the edge after the write's end
+      for (int step = 0; step < 4; step++) begin
+        case (step)
+          0, 2: apb.write(REG_ALARM_MASK, 32'h1 << ALARM_OVER_RANGE, slverr);
+          1: apb.write(REG_ALARM_MASK, 32'h0, slverr);
+          default: apb.write(REG_ALARM, 32'h1 << ALARM_OVER_RANGE, slverr);
+        endcase
+        item = apb.last();
+        sys_cycles(4);
+        e = -1;
+        for (int i = edge_times.size() - 1; i >= 0; i--)
+          if (edge_times[i] > item.ready_time - 1ns && edge_times[i] < item.ready_time + 1ns) begin
+            e = i;
+            break;
+          end
+        if (e < 0) begin
+          fail($sformatf("trial %0d: the write's last edge was not sampled", trial));
+          continue;
+        end
+        // Sample i holds the value that edge i - 1 left
+        if (irq_high[e+1] != (step == 1 || step == 3) || irq_high[e+2] != (step == 0 || step == 2))
+          fail($sformatf("trial %0d, %s ending on sys_clk edge %0d: alarm_irq %0b after it and %0b one edge later",
+                         trial, step == 3 ? "ALARM clear" : "ALARM_MASK write", e, irq_high[e+1],
+                         irq_high[e+2]));
+        sys_cycles($urandom_range(1, 6));
+      end
+      apb.write(REG_ALARM_MASK, 32'h0, slverr);
+      apb.write(REG_ALARM, TB_ALARM_BITS, slverr);
+    end
+
+    // STATUS reads against the port
+    for (int trial = 0; trial < 60; trial++) begin
+      if (trial % 10 == 0) over_range_on(future_beat(4), 16'h0001 << $urandom_range(15));
+      sys_cycles($urandom_range(1, 9));
+      read_raw(REG_STATUS, data, slverr);
+      item = apb.last();
+      e = -1;
+      for (int i = edge_times.size() - 1; i >= 0; i--)
+        if (edge_times[i] > item.ready_time - 1ns && edge_times[i] < item.ready_time + 1ns) begin
+          e = i;
+          break;
+        end
+      if (e < 0) fail("a STATUS read's last edge was not sampled");
+      else if (data != status_seen[e])
+        fail($sformatf("STATUS reads 0x%08h, the status port held 0x%08h in that cycle", data,
+                       status_seen[e]));
+    end
+    sampling = 1'b0;
+    env.drain();
+  endtask
+
   // Lock on a short frame, then a moved and a missing pulse, each beside an over-range beat
   task frame_alarms();
     longint unsigned first;
@@ -1919,6 +2008,7 @@ task automatic regs_run_test(string name, elb_env env, output bit known);
     "regs_strobes": test.test_strobes();
     "regs_alarms": test.test_alarms();
     "regs_alarm_clear_race": test.test_alarm_clear_race();
+    "regs_irq_timing": test.test_irq_timing();
     "regs_adc_reset": test.test_adc_reset();
     "regs_sys_reset": test.test_sys_reset();
     "regs_coef_switch": test.test_coef_switch();
