@@ -229,6 +229,11 @@ class elb_frame_model;
     s.epoch++;
   endfunction
 
+  // A FRAME_CFG write to apply inside the next replayed beat, between its aligner rules and
+  // its write side, so that a write on the beat that would declare lock leaves it unlocked
+  local bit cfg_pending;
+  local bit [31:0] cfg_pending_value;
+
   local function void apply_cfg(bit [31:0] value);
     s.cfg_value = value;
     if (s.state == elb_pkg::FRAME_LOCKED) begin
@@ -259,6 +264,7 @@ class elb_frame_model;
   local function void step(longint unsigned number, bit sync, bit reset);
     longint unsigned  period;
     elb_frame_block_t block;
+    elb_pkg::frame_state_e prior_state;
 
     if (reset) begin
       if (!s.in_reset) begin
@@ -283,6 +289,7 @@ class elb_frame_model;
     period = longint'(s.len_q) * longint'(s.blocks_q);
     if (s.state != elb_pkg::FRAME_SEARCH)
       s.position = (s.position + 1 == period) ? 0 : s.position + 1;
+    prior_state = s.state;
 
     // Aligner
     case (s.state)
@@ -328,6 +335,24 @@ class elb_frame_model;
       end
       default: $error("elb_frame_model: bad state");
     endcase
+
+    // A FRAME_CFG write landing on this beat. Written while LOCKED, lock holds until the next
+    // block boundary. Otherwise the aligner is in SEARCH after this beat, which takes back a
+    // lock that this beat declared.
+    if (cfg_pending) begin
+      cfg_pending = 1'b0;
+      s.cfg_value = cfg_pending_value;
+      if (prior_state == elb_pkg::FRAME_LOCKED && s.state == elb_pkg::FRAME_LOCKED) begin
+        s.drop_pending = 1'b1;
+      end else begin
+        if (s.state == elb_pkg::FRAME_LOCKED) begin
+          void'(lock_beats.pop_back());
+          s.locks--;
+        end
+        s.state = elb_pkg::FRAME_SEARCH;
+        s.agreements = 0;
+      end
+    end
 
     // Write side. A locked block boundary starts a block, eligible at a frame start or
     // after an admitted block of its frame. A start while an admitted block is still being
@@ -410,6 +435,7 @@ class elb_frame_model;
     longint unsigned low;
     longint unsigned high;
     longint unsigned replay_end;
+    longint unsigned first;
     longint unsigned period;
     longint unsigned position;
     bit locked_at_low;
@@ -457,22 +483,32 @@ class elb_frame_model;
       end
     end
 
-    // Roll back to the landing beat
+    // Roll back to the beat before the landing beat and replay it with the write inside
     replay_end = last_beat;
-    s = after_beat[low];
-    while (pending.size() > 0 && pending[pending.size()-1].first_beat > low)
+    first = after_beat.exists(low - 1) ? low : low + 1;
+    s = after_beat[first-1];
+    while (pending.size() > 0 && pending[pending.size()-1].first_beat >= first)
     void'(pending.pop_back());
     // A block already on the stream that started after the landing beat was judged
     // under the old assumption and cannot be taken back
-    if (accepted_blocks > 0 && last_accepted_beat > low) replay_conflicts++;
-    while (lock_beats.size() > 0 && lock_beats[lock_beats.size()-1] > low)
+    if (accepted_blocks > 0 && last_accepted_beat >= first) replay_conflicts++;
+    while (lock_beats.size() > 0 && lock_beats[lock_beats.size()-1] >= first)
     void'(lock_beats.pop_back());
-    while (loss_beats.size() > 0 && loss_beats[loss_beats.size()-1] > low) begin
+    while (loss_beats.size() > 0 && loss_beats[loss_beats.size()-1] >= first) begin
       void'(loss_beats.pop_back());
       void'(loss_alarm.pop_back());
     end
 
-    apply_cfg(value);
+    if (first == low) begin
+      cfg_pending = 1'b1;
+      cfg_pending_value = value;
+      step(low, input_of[low][0], input_of[low][1]);
+    end
+    // A landing beat in reset or before the aligner is live, or one the history no longer holds
+    if (first != low || cfg_pending) begin
+      cfg_pending = 1'b0;
+      apply_cfg(value);
+    end
     after_beat[low] = s;
     for (longint unsigned n = low + 1; n <= replay_end; n++) begin
       step(n, input_of[n][0], input_of[n][1]);
