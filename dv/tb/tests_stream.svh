@@ -650,6 +650,114 @@ task automatic stream_overlap_relock(elb_env env);
   stream_tb_finish(env);
 endtask
 
+// DROP_COUNT read again and again while it counts. With L 1, M 1 and tready held low, the FIFO
+// fills and then every beat is a block refused for room, so the count rises by one a beat until
+// it saturates at 65535. Every read must lie between the one before and that value plus the beats
+// that passed, and once saturated the count stays there.
+task automatic stream_drop_count_reads(elb_env env);
+  bit [31:0] value;
+  bit [31:0] previous;
+  longint unsigned previous_start;
+  longint unsigned start_edge;
+  longint unsigned end_edge;
+  longint unsigned lock_beat;
+  int unsigned reads;
+  int unsigned saturated_reads;
+  elb_apb_access_t item;
+
+  stream_tb_setup(env, 1, 1);
+  env.sb.drops_forbidden = 1'b0;
+  stream_tb_ready(env, 0);
+  void'(stream_tb_start_train(env, 1));
+  stream_tb_wait_lock(env, 200);
+  lock_beat = env.conv.next_beat();
+
+  previous = 0;
+  previous_start = 0;
+  reads = 0;
+  saturated_reads = 0;
+  while (env.conv.next_beat() < lock_beat + 65535 + 64 + 2000) begin
+    env.wait_adc($urandom_range(1, 400));
+    stream_tb_read(env, REG_DROP_COUNT, value);
+    item = env.apb.last();
+    start_edge = env.conv.first_edge_after(item.start_time);
+    end_edge = env.conv.last_edge_before(item.ready_time);
+    reads++;
+    if (value > 65535) env.fail($sformatf("stream: DROP_COUNT reads %0d", value));
+    if (value < previous)
+      env.fail($sformatf("stream: DROP_COUNT fell from %0d to %0d", previous, value));
+    else if (reads > 1 && value - previous > end_edge - previous_start + 2)
+      env.fail($sformatf("stream: DROP_COUNT rose from %0d to %0d in %0d beats", previous, value,
+                         end_edge - previous_start));
+    if (previous == 65535) saturated_reads++;
+    previous = value;
+    previous_start = start_edge;
+  end
+  $display("stream: %0d reads of DROP_COUNT, the last %0d, %0d after it first read 65535", reads,
+           previous, saturated_reads);
+  if (previous != 65535) env.fail($sformatf("stream: DROP_COUNT %0d, not saturated at 65535", previous));
+  if (saturated_reads == 0) env.fail("stream: no read after the count saturated; stimulus error");
+  stream_tb_ready(env, 100);
+  stream_tb_finish(env);
+endtask
+
+// FRAME_CFG written so that it lands on the beat that would declare lock (the fifth pulse of a
+// train). The write returns the aligner to SEARCH after that beat, so the beat is not locked, no
+// block starts there, and lock comes five pulses later. The landing edge is taken from the store
+// probe and handed to the framing model exactly.
+task automatic stream_cfg_on_lock(elb_env env);
+  lms_tb_delays_t delays;
+  longint unsigned period;
+  longint unsigned lock_beat;
+  longint unsigned target;
+  longint unsigned landed;
+  int unsigned hits;
+  bit [31:0] value;
+  bit [31:0] status;
+  string beats_text;
+  stream_tb_setup(env, 16, 4, 1'b1);
+  beats_text = "";
+  env.sb.drops_forbidden = 1'b1;
+  stream_tb_ready(env, 100);
+  lms_tb_learn_delays(env, delays);
+  period = 64;
+  value = elb_frame_model::cfg_pack(16, 4);
+  hits = 0;
+  for (int unsigned round = 0; round < 8 && hits < 3; round++) begin
+    void'(stream_tb_start_train(env, period));
+    lock_beat = env.conv.sync_first + 4 * period;
+    target = lock_beat + env.frame_model.lag;
+    lms_tb_aimed_write(env, delays, target, REG_FRAME_CFG, value, landed);
+    if (landed == 0) begin
+      env.fail("stream: a FRAME_CFG write never reached the store probe");
+      break;
+    end
+    env.frame_model.cfg_write(value, landed, landed);
+    if (landed == target) begin
+      hits++;
+      env.wait_adc(8);
+      stream_tb_read(env, REG_FRAME_STATUS, status);
+      if (status[1:0] == FRAME_LOCKED)
+        env.fail($sformatf("stream: FRAME_STATUS 0x%08h after a FRAME_CFG write on the lock beat %0d",
+                           status, lock_beat));
+      stream_tb_wait_lock(env, 8 * period);
+      if (env.frame_model.lock_beats[env.frame_model.lock_beats.size()-1] != lock_beat + 5 * period)
+        env.fail("stream: the model did not restart at the lock beat; stimulus error");
+      $display("stream: FRAME_CFG landed on edge %0d, on the lock beat %0d", landed, lock_beat);
+    end else begin
+      $display("stream: FRAME_CFG landed on edge %0d, lock beat %0d", landed, lock_beat);
+      stream_tb_wait_lock(env, 8 * period);
+    end
+    env.wait_adc(400);
+    env.conv.sync_enable = 1'b0;
+    env.wait_adc(300 + $urandom_range(40));
+  end
+  if (hits == 0) env.fail("stream: no FRAME_CFG write landed on the lock beat; stimulus error");
+  foreach (env.frame_model.lock_beats[i]) beats_text = {beats_text, $sformatf(" %0d", env.frame_model.lock_beats[i])};
+  $display("stream: lock declared on beats%s", beats_text);
+  stream_tb_finish(env);
+endtask
+
 task automatic stream_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -665,6 +773,8 @@ task automatic stream_run_test(string name, elb_env env, output bit known);
     "stream_cfg_midblock_full_rate": stream_cfg_midblock(env, 1'b0);
     "stream_underflow": stream_underflow(env);
     "stream_overlap_relock": stream_overlap_relock(env);
+    "stream_drop_count_reads": stream_drop_count_reads(env);
+    "stream_cfg_on_lock": stream_cfg_on_lock(env);
     default: known = 1'b0;
   endcase
 endtask
