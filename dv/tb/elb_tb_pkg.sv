@@ -137,6 +137,11 @@ package elb_tb_pkg;
     bit              may_truncate;
   } tb_block_expect_t;
 
+  // Landing delay of a converter-side write, by phase of the two clocks. They run at 5:6, so a
+  // write started just after converter edge n lands a number of edges later that depends on
+  // n mod 5, and the tests update the table as the phase drifts.
+  typedef int lms_tb_delays_t[5];
+
   // Two's complement field of the given width as a signed number
   function automatic longint sign_extend(longint unsigned value, int unsigned width);
     longint unsigned mask;

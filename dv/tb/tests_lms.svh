@@ -1422,10 +1422,7 @@ task automatic lms_skew_zero_sum(elb_env env);
   lms_tb_finish(env);
 endtask
 
-// Landing delay of a converter-side write, by phase of the two clocks. They run at 5:6, so a write
-// started just after converter edge n lands a number of edges later that depends on n mod 5, and
-// the table follows the slow drift of that phase as the writes go on.
-typedef int lms_tb_delays_t[5];
+// Landing delays of converter-side writes, by phase of the two clocks (see lms_tb_delays_t)
 
 // Fills the table from writes of LOOP_ACQ with the value it holds, which change nothing
 task automatic lms_tb_learn_delays(elb_env env, ref lms_tb_delays_t delays);
