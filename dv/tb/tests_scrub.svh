@@ -81,6 +81,18 @@ class scrub_watch;
     return found;
   endfunction
 
+  // Writes of any word from one source on edges first..last
+  function int unsigned count_source(int unsigned source, longint unsigned first,
+                                     longint unsigned last);
+    int unsigned found;
+    found = 0;
+    foreach (writes[i])
+      if (writes[i].source == source && writes[i].edge_number >= first &&
+          writes[i].edge_number <= last)
+        found++;
+    return found;
+  endfunction
+
   function longint first_edge(int unsigned index, int unsigned source, longint unsigned from);
     foreach (writes[i])
       if (writes[i].index == index && writes[i].source == source && writes[i].edge_number >= from)
@@ -415,6 +427,60 @@ class scrub_test;
     end
     report_worst("three-way configuration");
     lms_tb_check_registers(env, "after the recoveries");
+    stream_tb_finish(env);
+  endtask
+
+  // SCRUB_COUNT read while scrub rewrites keep landing. A read returns the count at one edge of
+  // its access, and the count rises on the edge a rewrite lands, which the store probe shows, so
+  // every read must lie between the counts at the first and the last edge of its access. The
+  // upsets all hit copy c, so no word ever has three different copies.
+  task automatic run_count_reads();
+    int unsigned words[$];
+    int unsigned word;
+    bit [31:0] value;
+    bit [15:0] base_corrections;
+    bit [15:0] base_recoveries;
+    longint unsigned base_edge;
+    longint unsigned start_edge;
+    longint unsigned end_edge;
+    int unsigned low;
+    int unsigned high;
+    int unsigned in_between;
+    int unsigned scrubs_before;
+    elb_apb_access_t item;
+    setup();
+    quiet_words(words);
+    scrubs_before = watch.by_source[REQ_SCRUB];
+    env.wait_adc(300);
+    lms_tb_read(env, REG_SCRUB_COUNT, value);
+    base_corrections = value[15:0];
+    base_recoveries = value[31:16];
+    base_edge = edge_now();
+    in_between = 0;
+    for (int trial = 0; trial < 150; trial++) begin
+      word = words[$urandom_range(words.size() - 1)];
+      word_upset(site_of[word], 32'd0, 32'd0,
+                 32'd1 << $urandom_range(upset_widths[site_of[word]] - 1));
+      env.wait_adc($urandom_range(0, 40));
+      lms_tb_read(env, REG_SCRUB_COUNT, value);
+      item = env.apb.last();
+      start_edge = env.conv.first_edge_after(item.start_time);
+      end_edge = env.conv.last_edge_before(item.ready_time);
+      low = base_corrections + watch.count_source(REQ_SCRUB, base_edge + 1, start_edge - 1);
+      high = base_corrections + watch.count_source(REQ_SCRUB, base_edge + 1, end_edge);
+      if (value[15:0] < low || value[15:0] > high)
+        fail($sformatf("trial %0d: SCRUB_COUNT corrections read %0d, the count stood at %0d..%0d during the access",
+                       trial, value[15:0], low, high));
+      if (low != high) in_between++;
+      if (value[31:16] != base_recoveries)
+        fail($sformatf("trial %0d: SCRUB_COUNT recoveries read %0d, %0d before", trial, value[31:16],
+                       base_recoveries));
+    end
+    $display("scrub: 150 reads of SCRUB_COUNT, %0d with a rewrite landing during the access", in_between);
+    if (in_between == 0) fail("no read met a rewrite; stimulus error");
+    env.wait_adc(300);
+    check_counts(watch.by_source[REQ_SCRUB] - scrubs_before, 0, "count reads");
+    lms_tb_check_registers(env, "after the count reads");
     stream_tb_finish(env);
   endtask
 
@@ -757,6 +823,7 @@ class scrub_test;
   // recovery. A write aimed at X loses the port, waits one edge and lands after the recovery, and
   // a later one lands after it too. The word ends with the written value every time.
   task automatic run_recovery_meets_apb();
+    int unsigned all_words[$];
     int unsigned words[$];
     int unsigned word;
     int unsigned phase_word;
@@ -783,9 +850,9 @@ class scrub_test;
     elb_reg_info_t info;
 
     setup();
-    quiet_words(words);
     // The recovery of LOOP_TRACK has a test of its own, scrub_three_way_config
-    foreach (words[i]) if (words[i] == WORD_LOOP_TRACK) words.delete(i);
+    quiet_words(all_words);
+    foreach (all_words[i]) if (all_words[i] != WORD_LOOP_TRACK) words.push_back(all_words[i]);
     scrubs_before = watch.by_source[REQ_SCRUB];
     recoveries_before = watch.by_source[REQ_RECOVERY];
 
@@ -1076,6 +1143,7 @@ task automatic scrub_run_test(string name, elb_env env, output bit known);
     "scrub_recovery_apb": test.run_recovery_meets_apb();
     "scrub_three_way_config": test.run_three_way_config();
     "scrub_recovery_step": test.run_recovery_meets_step();
+    "scrub_count_reads": test.run_count_reads();
     default: known = 1'b0;
   endcase
 endtask
