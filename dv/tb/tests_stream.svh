@@ -758,6 +758,74 @@ task automatic stream_cfg_on_lock(elb_env env);
   stream_tb_finish(env);
 endtask
 
+// FRAME_CFG written while locked, then a moved pulse before the block boundary at which lock
+// would drop quietly. The moved pulse is handled as in LOCKED: lock is lost there with the frame
+// alarm, the beat is a new anchor, and the pending drop is cancelled, so the aligner locks again on
+// the regular train and no later boundary drops lock quietly.
+task automatic stream_cfg_pending_moved(elb_env env);
+  lms_tb_delays_t delays;
+  longint unsigned period;
+  longint unsigned boundary;
+  longint unsigned landing_beat;
+  longint unsigned extra;
+  longint unsigned target;
+  longint unsigned landed;
+  int unsigned hits;
+  int unsigned losses_before;
+  bit [31:0] value;
+  bit [31:0] alarm;
+  bit slverr;
+  stream_tb_setup(env, 16, 4, 1'b1);
+  env.sb.drops_forbidden = 1'b1;
+  stream_tb_ready(env, 100);
+  lms_tb_learn_delays(env, delays);
+  period = 64;
+  value = elb_frame_model::cfg_pack(16, 4);
+  void'(stream_tb_start_train(env, period));
+  stream_tb_wait_lock(env, 8 * period);
+  hits = 0;
+  for (int unsigned round = 0; round < 4; round++) begin
+    env.wait_adc(100 + $urandom_range(100));
+    env.apb.write(REG_ALARM, 32'h1 << ALARM_FRAME, slverr);
+
+    // Land two beats after a block boundary, with the moved pulse four beats before the next one
+    if (!env.frame_model.locked()) begin
+      env.fail("stream: the framing model is not locked at the start of a round; stimulus error");
+      break;
+    end
+    boundary = env.conv.next_beat() + 40;
+    while ((boundary - env.conv.sync_first) % 16 != 0) boundary++;
+    landing_beat = boundary + 2;
+    extra = boundary + 12;
+    if ((extra - env.conv.sync_first) % period == 0) continue;
+    env.conv.sync_extra[extra] = 1'b1;
+    target = landing_beat + env.frame_model.lag;
+    losses_before = env.frame_model.loss_beats.size();
+    lms_tb_aimed_write(env, delays, target, REG_FRAME_CFG, value, landed);
+    if (landed == 0) begin
+      env.fail("stream: a FRAME_CFG write never reached the store probe");
+      break;
+    end
+    env.frame_model.cfg_write(value, landed, landed);
+    stream_tb_wait_beat(env, boundary + 24);
+    stream_tb_wait_lock(env, 8 * period);
+    if (landed - env.frame_model.lag < extra) begin
+      hits++;
+      if (env.frame_model.loss_beats.size() == losses_before ||
+          env.frame_model.loss_beats[losses_before] != extra)
+        env.fail("stream: the model did not lose lock at the moved pulse; stimulus error");
+      stream_tb_read(env, REG_ALARM, alarm);
+      if (!alarm[ALARM_FRAME])
+        env.fail($sformatf("stream: ALARM 0x%08h after a moved pulse with a FRAME_CFG drop pending",
+                           alarm));
+      $display("stream: FRAME_CFG on beat %0d, moved pulse on beat %0d, boundary %0d", landed -
+               env.frame_model.lag, extra, boundary + 16);
+    end
+  end
+  if (hits == 0) env.fail("stream: no FRAME_CFG write landed before its moved pulse; stimulus error");
+  stream_tb_finish(env);
+endtask
+
 task automatic stream_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -775,6 +843,7 @@ task automatic stream_run_test(string name, elb_env env, output bit known);
     "stream_overlap_relock": stream_overlap_relock(env);
     "stream_drop_count_reads": stream_drop_count_reads(env);
     "stream_cfg_on_lock": stream_cfg_on_lock(env);
+    "stream_cfg_pending_moved": stream_cfg_pending_moved(env);
     default: known = 1'b0;
   endcase
 endtask
