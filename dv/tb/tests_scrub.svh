@@ -81,6 +81,18 @@ class scrub_watch;
     return found;
   endfunction
 
+  // Writes of any word from one source on edges first..last
+  function int unsigned count_source(int unsigned source, longint unsigned first,
+                                     longint unsigned last);
+    int unsigned found;
+    found = 0;
+    foreach (writes[i])
+      if (writes[i].source == source && writes[i].edge_number >= first &&
+          writes[i].edge_number <= last)
+        found++;
+    return found;
+  endfunction
+
   function longint first_edge(int unsigned index, int unsigned source, longint unsigned from);
     foreach (writes[i])
       if (writes[i].index == index && writes[i].source == source && writes[i].edge_number >= from)
@@ -392,6 +404,83 @@ class scrub_test;
     three_way(WORD_LOOP_ACQ, 32'h000D_0C0C, "LOOP_ACQ");
     report_worst("three-way");
     lms_tb_check_registers(env, "after the recoveries");
+    stream_tb_finish(env);
+  endtask
+
+  // Three-way recovery of every configuration word that the other tests leave out, each from a
+  // legal value other than its reset value back to the reset value
+  task automatic run_three_way_config();
+    int unsigned words[$];
+    bit [31:0] values[$];
+    bit [31:0] resets[$];
+    elb_reg_info_t info;
+    setup();
+    words = '{WORD_LOOP_CTRL, WORD_LOOP_TRACK, WORD_LOCK_CFG, WORD_MON_CFG, WORD_MON_LEVEL,
+              WORD_MON_OVR, WORD_DWELL_CFG, WORD_CHANGE_CFG, WORD_CENTRE_CFG};
+    values = '{lms_tb_ctrl(3'b000, lms_tb_all_types(env)), 32'h000F_0D0C, 32'h2000_0820,
+               32'h0004_0905, 32'h0070_0012, 32'h8000_0004, 32'h1008_0402, 32'h0010_0100,
+               32'h0100_0100};
+    foreach (words[i]) begin
+      void'(env.reg_model.lookup(APB_ADDR_W'(REG_CONV_BASE + 4 * words[i]), info));
+      lms_tb_write(env, APB_ADDR_W'(REG_CONV_BASE + 4 * words[i]), values[i]);
+      three_way(words[i], info.reset_value, info.name);
+    end
+    report_worst("three-way configuration");
+    lms_tb_check_registers(env, "after the recoveries");
+    stream_tb_finish(env);
+  endtask
+
+  // SCRUB_COUNT read while scrub rewrites keep landing. A read returns the count at one edge of
+  // its access, and the count rises on the edge a rewrite lands, which the store probe shows, so
+  // every read must lie between the counts at the first and the last edge of its access. The
+  // upsets all hit copy c, so no word ever has three different copies.
+  task automatic run_count_reads();
+    int unsigned words[$];
+    int unsigned word;
+    bit [31:0] value;
+    bit [15:0] base_corrections;
+    bit [15:0] base_recoveries;
+    longint unsigned base_edge;
+    longint unsigned start_edge;
+    longint unsigned end_edge;
+    int unsigned low;
+    int unsigned high;
+    int unsigned in_between;
+    int unsigned scrubs_before;
+    elb_apb_access_t item;
+    setup();
+    quiet_words(words);
+    scrubs_before = watch.by_source[REQ_SCRUB];
+    env.wait_adc(300);
+    lms_tb_read(env, REG_SCRUB_COUNT, value);
+    base_corrections = value[15:0];
+    base_recoveries = value[31:16];
+    base_edge = edge_now();
+    in_between = 0;
+    for (int trial = 0; trial < 150; trial++) begin
+      word = words[$urandom_range(words.size() - 1)];
+      word_upset(site_of[word], 32'd0, 32'd0,
+                 32'd1 << $urandom_range(upset_widths[site_of[word]] - 1));
+      env.wait_adc($urandom_range(0, 40));
+      lms_tb_read(env, REG_SCRUB_COUNT, value);
+      item = env.apb.last();
+      start_edge = env.conv.first_edge_after(item.start_time);
+      end_edge = env.conv.last_edge_before(item.ready_time);
+      low = base_corrections + watch.count_source(REQ_SCRUB, base_edge + 1, start_edge - 1);
+      high = base_corrections + watch.count_source(REQ_SCRUB, base_edge + 1, end_edge);
+      if (value[15:0] < low || value[15:0] > high)
+        fail($sformatf("trial %0d: SCRUB_COUNT corrections read %0d, the count stood at %0d..%0d during the access",
+                       trial, value[15:0], low, high));
+      if (low != high) in_between++;
+      if (value[31:16] != base_recoveries)
+        fail($sformatf("trial %0d: SCRUB_COUNT recoveries read %0d, %0d before", trial, value[31:16],
+                       base_recoveries));
+    end
+    $display("scrub: 150 reads of SCRUB_COUNT, %0d with a rewrite landing during the access", in_between);
+    if (in_between == 0) fail("no read met a rewrite; stimulus error");
+    env.wait_adc(300);
+    check_counts(watch.by_source[REQ_SCRUB] - scrubs_before, 0, "count reads");
+    lms_tb_check_registers(env, "after the count reads");
     stream_tb_finish(env);
   endtask
 
@@ -720,6 +809,254 @@ class scrub_test;
     stream_tb_finish(env);
   endtask
 
+  // Edge of the scrubber's next write slot for a word at or after an edge. The scrubber writes
+  // word w on the edges congruent to w plus a phase modulo the pass, which one rewrite shows.
+  function longint unsigned visit_edge(int unsigned word, longint unsigned after,
+                                       longint unsigned phase_edge, int unsigned phase_word);
+    longint unsigned offset;
+    offset = (after + STORE_WORDS * 64 - phase_edge + phase_word - word) % STORE_WORDS;
+    return offset == 0 ? after : after + STORE_WORDS - offset;
+  endfunction
+
+  // A three-way disagreement and a bridge write of the same word, the write aimed around the
+  // recovery's edge X. A write that lands by the read edge X - 1 repairs the word, so there is no
+  // recovery. A write aimed at X loses the port, waits one edge and lands after the recovery, and
+  // a later one lands after it too. The word ends with the written value every time.
+  task automatic run_recovery_meets_apb();
+    int unsigned all_words[$];
+    int unsigned words[$];
+    int unsigned word;
+    int unsigned phase_word;
+    longint unsigned phase_edge;
+    longint unsigned upset_edge;
+    longint unsigned recovery_edge;
+    longint unsigned target;
+    longint unsigned call_edge;
+    longint bridge_edge;
+    longint recovered;
+    int delay;
+    int aim;
+    int unsigned width;
+    int unsigned first_bit;
+    int unsigned second_bit;
+    int unsigned cycles;
+    int unsigned waited;
+    int unsigned repaired;
+    int unsigned later;
+    int unsigned scrubs_before;
+    int unsigned recoveries_before;
+    bit [31:0] value;
+    bit [31:0] read_back;
+    elb_reg_info_t info;
+
+    setup();
+    // The recovery of LOOP_TRACK has a test of its own, scrub_three_way_config
+    quiet_words(all_words);
+    foreach (all_words[i]) if (all_words[i] != WORD_LOOP_TRACK) words.push_back(all_words[i]);
+    scrubs_before = watch.by_source[REQ_SCRUB];
+    recoveries_before = watch.by_source[REQ_RECOVERY];
+
+    // Phase of the pass from one rewrite
+    phase_word = words[$urandom_range(words.size() - 1)];
+    upset_edge = edge_now();
+    single_upset(phase_word, "phase");
+    if (watch.first_edge(phase_word, REQ_SCRUB, upset_edge) < 0) begin
+      fail("no scrub rewrite to take the phase from");
+      return;
+    end
+    phase_edge = longint'(watch.first_edge(phase_word, REQ_SCRUB, upset_edge));
+
+    delay = 4;
+    waited = 0;
+    repaired = 0;
+    later = 0;
+    for (int trial = 0; trial < 60; trial++) begin
+      word = words[$urandom_range(words.size() - 1)];
+      value = new_value(word);
+      recovery_edge = visit_edge(word, edge_now() + longint'(delay) + 12, phase_edge, phase_word);
+      // The upset must come after the read of the pass before
+      while (edge_now() + STORE_WORDS < recovery_edge + 2) env.wait_adc(1);
+      width = upset_widths[site_of[word]];
+      first_bit = $urandom_range(width - 1);
+      do second_bit = $urandom_range(width - 1); while (second_bit == first_bit);
+      upset_edge = edge_now();
+      word_upset(site_of[word], 32'd1 << first_bit, 32'd1 << second_bit, 32'd0);
+
+      // Aim the write at X - 2 .. X + 1, at X more often
+      aim = (trial % 2 == 0) ? 0 : int'($urandom_range(3)) - 2;
+      target = longint'(recovery_edge) + longint'(aim);
+      while (env.conv.next_beat() + longint'(delay) < target) begin
+        @(posedge env.adc_vif.clk);
+        #1;
+      end
+      #($urandom_range(10000) * 1ps);
+      call_edge = env.conv.next_beat();
+      lms_tb_write(env, APB_ADDR_W'(REG_CONV_BASE + 4 * word), value);
+      bridge_edge = watch.first_edge(word, REQ_BRIDGE, upset_edge);
+      if (bridge_edge < 0) begin
+        fail($sformatf("trial %0d: the write of word %0d never reached the store probe", trial, word));
+        continue;
+      end
+      wait_agree(word, 300, cycles);
+      env.wait_adc(40);
+      recovered = watch.first_edge(word, REQ_RECOVERY, upset_edge);
+
+      if (longint'(bridge_edge) <= longint'(recovery_edge) - 1) begin
+        repaired++;
+        if (recovered >= 0)
+          fail($sformatf("trial %0d: word %0d written on edge %0d, by the read edge of its recovery slot %0d, and still recovered on edge %0d",
+                         trial, word, bridge_edge, recovery_edge, recovered));
+      end else begin
+        if (recovered != longint'(recovery_edge))
+          fail($sformatf("trial %0d: word %0d in three-way disagreement, recovery expected on edge %0d, seen on %0d, bridge write on %0d",
+                         trial, word, recovery_edge, recovered, bridge_edge));
+        else if (longint'(bridge_edge) == longint'(recovery_edge) + 1 && aim <= 0) waited++;
+        else later++;
+      end
+      if (!copies_agree(word) || copy_value(word) != stored_form(word, value))
+        fail($sformatf("trial %0d: word %0d holds 0x%08h after a write of 0x%08h", trial, word,
+                       copy_value(word), value));
+      void'(env.reg_model.lookup(APB_ADDR_W'(REG_CONV_BASE + 4 * word), info));
+      lms_tb_read(env, APB_ADDR_W'(REG_CONV_BASE + 4 * word), read_back);
+      if (read_back != (value & info.write_mask))
+        fail($sformatf("trial %0d: word %0d reads 0x%08h after a write of 0x%08h", trial, word,
+                       read_back, value));
+      if (env.cfg.verbose)
+        $display("scrub: trial %0d: word %0d recovery slot %0d, aimed %0d, bridge write %0d, recovery %0d",
+                 trial, word, recovery_edge, target, bridge_edge, recovered);
+      delay = int'(bridge_edge - longint'(call_edge));
+      if (bridge_edge == longint'(recovery_edge) + 1 && aim == 0) delay--;
+      if (trial % 8 == 7) begin
+        clear_tmr_alarm();
+        env.wait_adc(HEALTH_MAILBOX_EDGES);
+      end
+    end
+    $display("scrub: recovery against bridge writes: repaired by the write %0d, write waited for the recovery %0d, write after the recovery %0d",
+             repaired, waited, later);
+    if (waited == 0 || repaired == 0) fail("the writes never met the recovery edge and the edges before it; stimulus error");
+    check_counts(watch.by_source[REQ_SCRUB] - scrubs_before,
+                 watch.by_source[REQ_RECOVERY] - recoveries_before, "recovery against bridge writes");
+    if (watch.stale != 0) fail($sformatf("%0d stale scrub rewrites", watch.stale));
+    lms_tb_check_registers(env, "after the recoveries");
+    stream_tb_finish(env);
+  endtask
+
+  // A three-way disagreement in o_0 recovered on the edge of o_0's decision slot: the recovery
+  // wins the port, the step is dropped and o_0's loop state stays as it was. A recovery of
+  // another word on that edge makes the slot wait one edge and step then. The close is moved onto
+  // the scrubber's slot by over-range beats, which the loops skip, with MON_OVR set so that they
+  // never raise the gate.
+  task automatic run_recovery_meets_step();
+    int unsigned phase_word;
+    int unsigned word;
+    int unsigned kind;
+    int unsigned shift;
+    int unsigned hits[2];
+    int unsigned drops_before;
+    int unsigned first_bit;
+    int unsigned second_bit;
+    int unsigned width;
+    longint unsigned phase_edge;
+    longint unsigned upset_edge;
+    longint unsigned close;
+    longint unsigned recovery_edge;
+    longint unsigned beat;
+    longint unsigned limit;
+    longint recovered;
+    bit [31:0] state_before;
+    bit [31:0] gear_before;
+    bit [31:0] state_value;
+    bit [31:0] gear_value;
+
+    lms_tb_small_mismatch(env);
+    setup();
+    lms_tb_write(env, APB_ADDR_W'(REG_CONV_BASE + 4 * TB_WORD_MON_OVR), 32'h0064_00FF);
+    lms_tb_short_ladder(env, 2, 2);
+    lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+
+    phase_word = WORD_RUNAWAY_CFG;
+    upset_edge = edge_now();
+    single_upset(phase_word, "phase");
+    if (watch.first_edge(phase_word, REQ_SCRUB, upset_edge) < 0) begin
+      fail("no scrub rewrite to take the phase from");
+      return;
+    end
+    phase_edge = longint'(watch.first_edge(phase_word, REQ_SCRUB, upset_edge));
+
+    hits[0] = 0;
+    hits[1] = 0;
+    limit = env.conv.next_beat() + 300 * VOTE_WINDOW;
+    while ((hits[0] < 2 || hits[1] < 1) && env.conv.next_beat() < limit) begin
+      kind = hits[0] < 2 ? 0 : 1;
+      word = kind == 0 ? WORD_OFFSET : WORD_SNAP_GAIN + $urandom_range(1, SUBADCS - 1);
+      lms_tb_wait_gear(env, COEF_OFFSET0, 0, 100 * VOTE_WINDOW, "o_0 locked");
+
+      // Early in a window, far from any sequence
+      do begin
+        @(posedge env.adc_vif.clk);
+        #1;
+        close = env.lms_model.close_estimate(LOOP_OFFSET);
+      end while ((close == 0 || close < env.lms_model.last_edge + 160) &&
+                 env.conv.next_beat() < limit);
+
+      // Over-range beats, three apart, move the close onto the word's recovery slot
+      recovery_edge = visit_edge(word, close + 2, phase_edge, phase_word);
+      shift = int'(recovery_edge - (close + 2));
+      beat = env.conv.next_beat() + 8;
+      for (int i = 0; i < int'(shift); i++) env.conv.force_over_range[beat+3*i] = 16'h0002;
+      close += shift;
+
+      // Two copies upset after the scrubber's read of the pass before
+      while (edge_now() + 34 < recovery_edge) env.wait_adc(1);
+      state_before = env.lms_model.loop_state_word(COEF_OFFSET0);
+      gear_before = env.lms_model.loop_gear_word(COEF_OFFSET0);
+      drops_before = env.lms_model.drops_same;
+      width = upset_widths[site_of[word]];
+      first_bit = $urandom_range(width - 1);
+      do second_bit = $urandom_range(width - 1); while (second_bit == first_bit);
+      upset_edge = edge_now();
+      word_upset(site_of[word], 32'd1 << first_bit, 32'd1 << second_bit, 32'd0);
+      while (edge_now() < recovery_edge + 12) env.wait_adc(1);
+
+      recovered = watch.first_edge(word, REQ_RECOVERY, upset_edge);
+      if (recovered != longint'(recovery_edge))
+        fail($sformatf("word %0d: recovery expected on edge %0d, seen on %0d", word, recovery_edge,
+                       recovered));
+      if (env.lms_model.seq_close != close) begin
+        $display("scrub: the offset window closed on edge %0d, not on %0d; try again",
+                 env.lms_model.seq_close, close);
+        continue;
+      end
+      if (env.lms_model.decision_direction(COEF_OFFSET0) == 0) begin
+        $display("scrub: o_0 had a zero window sum, so no step to meet; try again");
+        continue;
+      end
+      if (kind == 0) begin
+        if (watch.count(WORD_OFFSET, REQ_LMS, close + 1, edge_now()) != 0)
+          fail($sformatf("o_0 stepped after a recovery took its slot on edge %0d", recovery_edge));
+        if (env.lms_model.drops_same == drops_before)
+          fail("the loop model saw no step dropped; stimulus error");
+        lms_tb_read_loop(env, COEF_OFFSET0, state_value, gear_value, "after the recovery on the slot");
+        if (state_value != state_before || gear_value != gear_before)
+          fail($sformatf("o_0 state changed by a step that lost its slot to a recovery: LOOP_STATE 0x%08h to 0x%08h, LOOP_GEAR 0x%08h to 0x%08h",
+                         state_before, state_value, gear_before, gear_value));
+      end else begin
+        if (watch.count(WORD_OFFSET, REQ_LMS, recovery_edge + 1, recovery_edge + 1) != 1)
+          fail($sformatf("o_0 did not step on edge %0d, after a recovery of word %0d took its slot",
+                         recovery_edge + 1, word));
+      end
+      $display("scrub: recovery of word %0d on the slot edge %0d of o_0, after %0d over-range beats",
+               word, recovery_edge, shift);
+      hits[kind]++;
+      clear_tmr_alarm();
+    end
+    if (hits[0] < 2 || hits[1] < 1)
+      fail($sformatf("recoveries met o_0's slot %0d times on its own word and %0d on another; stimulus error",
+                     hits[0], hits[1]));
+    lms_tb_check_registers(env, "after the recoveries");
+    lms_tb_finish(env);
+  endtask
+
   // Converter reset while an upset waits for the scrubber, then an access in the first
   // system cycle after it
   task automatic run_adc_reset();
@@ -803,6 +1140,10 @@ task automatic scrub_run_test(string name, elb_env env, output bit known);
     "scrub_collide_lms": test.run_collide_lms();
     "scrub_collide_recovery": test.run_collide_recovery();
     "scrub_adc_reset": test.run_adc_reset();
+    "scrub_recovery_apb": test.run_recovery_meets_apb();
+    "scrub_three_way_config": test.run_three_way_config();
+    "scrub_recovery_step": test.run_recovery_meets_step();
+    "scrub_count_reads": test.run_count_reads();
     default: known = 1'b0;
   endcase
 endtask
