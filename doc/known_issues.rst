@@ -204,12 +204,6 @@ Accepted weaknesses
      - moving g_1 to g_3 together by 2^-10 gives a slope of -27 on the skew
        decision of s_1 in the loop model, which is why skew acquires at
        2^-13: at 2^-12 one seed of 8 ran away.
-   * - a decision step whose slot loses the write port to a bridge write of
-       the same coefficient still raises the drop alarm when that step would
-       have been a drop
-     - the specification drops such a step whole, so no drop should be
-       raised. The alarm is the only difference (the loop state is reset by
-       the bridge write), and no test reaches this corner.
    * - the skew decision reads tones on simple fractions of fs as skew
      - tones at exactly 0.05 and 0.45 fs mirror each other about fs/2, and
        the gap magnitudes of their sum depend on the two tones' phases by

@@ -138,6 +138,13 @@ without failing the target.
      - ``stream_cfg_midblock``, ``stream_cfg_midblock_full_rate``,
        ``stream_cfg_after_anchor``
      - ``FRAME_CFG`` written mid-block and in CONFIRM (DR-8)
+   * - 
+     - ``stream_cfg_on_lock``, ``stream_cfg_pending_moved``
+     - ``FRAME_CFG`` landing on the beat that would declare lock, and a moved
+       pulse while a drop after a write is pending
+   * - 
+     - ``stream_drop_count_reads``
+     - ``DROP_COUNT`` read while it counts up to saturation
    * - resets
      - ``reset_adc_*``, ``reset_sys_*``
      - each reset alone, one cycle and long, in traffic and with
@@ -182,6 +189,11 @@ without failing the target.
      - ``regs_coef_switch``
      - an APB coefficient write changes the output at the beat the
        specification names
+   * - 
+     - ``regs_alarm_clear_race``, ``regs_irq_timing``
+     - an ``ALARM`` clear on the edge that sets the same bit, ``alarm_irq``
+       one edge after ``ALARM`` and ``ALARM_MASK`` writes, and ``STATUS``
+       against the port
    * - estimator
      - ``lms_dir_offset``, ``lms_dir_gain``, ``lms_dir_skew``
      - one known mismatch per loop, the coefficient moves the right way and
@@ -198,6 +210,20 @@ without failing the target.
      - ``lms_apb_collision``
      - APB coefficient writes aimed at the edge of a step on the same
        coefficient and on another
+   * - 
+     - ``lms_drop_bridge_write``, ``lms_snapshot_write``
+     - a step that would drop a gear loses its slot to a bridge write and
+       leaves no trace, and bridge writes of a snapshot or its coefficient on
+       the snapshot's edge
+   * - 
+     - ``lms_write_rules``, ``lms_centre_band_write``
+     - coefficient writes while held or disabled, of the value held, and with
+       no strobes, and a ``CENTRE_CFG`` write between the close and the
+       centring slots
+   * - 
+     - ``lms_sys_reset``, ``lms_adc_reset_sequence``
+     - a system reset with the loops running leaves the converter side
+       alone, and a converter reset inside a step sequence
    * - 
      - ``lms_adc_reset``, ``lms_upset``
      - a converter reset mid-window and an access right after it, and one
@@ -276,6 +302,12 @@ without failing the target.
      - ``scrub_own_state``, ``scrub_collide_*``, ``scrub_adc_reset``
      - upsets in the scrubber itself, rewrites meeting APB writes, steps and
        recoveries (LR-11), and a converter reset mid-pass
+   * - 
+     - ``scrub_three_way_config``, ``scrub_recovery_apb``,
+       ``scrub_recovery_step``, ``scrub_count_reads``
+     - the recovery of every configuration word to its reset value, bridge
+       writes and estimator slots on the edge of a recovery, and
+       ``SCRUB_COUNT`` read while rewrites land
    * - long runs
      - ``perf_converge``
      - ``make converge`` in Verilator, outside CI: lock times on four seeds
