@@ -2091,6 +2091,143 @@ task automatic lms_centre_band_write(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// An APB write of o_k that lands after the close of an offset window and before o_k's own
+// decision slot. The slot still steps o_k, from the written value, in the direction latched at
+// the close, and o_k's state is that of one step taken from reset. The loop model checks every
+// estimator write and state read; the probe's own record is checked here as well.
+task automatic lms_write_later_slot(elb_env env);
+  lms_tb_delays_t delays;
+  elb_lms_write_t est_writes[$];
+  bit watching;
+  int k;
+  int c;
+  int dir;
+  int unsigned hits;
+  int unsigned restarted;
+  int unsigned tries;
+  int unsigned exponent;
+  longint value;
+  longint delta;
+  longint unsigned close;
+  longint unsigned target;
+  longint unsigned landed;
+  longint unsigned stepped_on;
+  bit [31:0] stepped_to;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  bit found;
+  bit was_reset;
+
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  for (int i = 0; i < SUBADCS; i++) env.conv.offset_error[i] = ((i % 2) ? -1.0 : 1.0) * 40.0;
+  lms_tb_setup(env);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+  lms_tb_learn_delays(env, delays);
+  lms_tb_wait_windows(env, LOOP_OFFSET, 4);
+
+  // Estimator writes at the store probe, independent of the model
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(env.probe_vif.mon_cb);
+      if (env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          env.probe_vif.mon_cb.store_write_source == REQ_LMS)
+        est_writes.push_back(elb_lms_write_t'{env.probe_vif.mon_cb.edge_count,
+                                              int'(env.probe_vif.mon_cb.store_write_index),
+                                              env.probe_vif.mon_cb.store_write_data});
+    end
+  join_none
+
+  hits = 0;
+  restarted = 0;
+  tries = 0;
+  while (tries < 60 && hits < 8) begin
+    tries++;
+    k = $urandom_range(3, 1);
+    c = COEF_OFFSET0 + k;
+
+    // Land between the close and the slot of o_k, which follows the slots of o_0..o_(k-1)
+    do begin
+      @(posedge env.adc_vif.clk);
+      #1;
+      close = env.lms_model.close_estimate(LOOP_OFFSET);
+    end while (close == 0 || close < env.lms_model.last_edge + 24);
+    target = close + 1 + longint'($urandom_range(k));
+    was_reset = env.lms_model.state[c].alt_run == 0 && env.lms_model.state[c].lock_steps == 0 &&
+        !env.lms_model.state[c].locked;
+    value = env.lms_model.coef_value(c) + (($urandom_range(1) ? 1 : -1) * 300);
+    value = elb_lms_model::limit(value, OFFSET_MIN, OFFSET_MAX);
+    lms_tb_aimed_write(env, delays, target, lms_tb_coef_addr(c), 32'(value), landed);
+    if (landed == 0) begin
+      env.fail("lms: an accepted coefficient write never reached the store probe");
+      continue;
+    end
+    env.wait_adc(16);
+
+    // The write must fall inside the sequence of the close it was aimed at
+    if (!env.lms_model.seq_running && env.lms_model.seq_close < landed &&
+        env.lms_model.seq_close + 1 + longint'(k) >= landed) begin
+      dir = env.lms_model.decision_direction(c);
+      found = 1'b0;
+      foreach (est_writes[i]) begin
+        if (!found && est_writes[i].index == tb_coef_word(c) && est_writes[i].edge_number > landed &&
+            est_writes[i].edge_number <= landed + 12) begin
+          found = 1'b1;
+          stepped_on = est_writes[i].edge_number;
+          stepped_to = est_writes[i].value;
+        end
+      end
+      if (dir == 0) begin
+        if (found)
+          env.fail($sformatf("lms: o_%0d written on edge %0d, its window sum was zero, and still stepped on edge %0d",
+                             k, landed, stepped_on));
+        continue;
+      end
+      if (!found) begin
+        env.fail($sformatf("lms: o_%0d written on edge %0d, after the close on %0d, and its slot never stepped it",
+                           k, landed, env.lms_model.seq_close));
+        continue;
+      end
+
+      // From the written value, in the latched direction, by a step of an exponent in use
+      delta = longint'($signed(stepped_to)) - value;
+      exponent = 0;
+      for (int n = 0; n <= STEP_UNIT_SHIFT; n++)
+        if (delta == dir * (longint'(1) << (STEP_UNIT_SHIFT - n))) exponent = n;
+      if (exponent == 0 || exponent < env.lms_model.acq_exponent(LOOP_OFFSET) ||
+          exponent > env.lms_model.track_exponent(LOOP_OFFSET))
+        env.fail($sformatf("lms: o_%0d written to %0d on edge %0d, stepped to %0d on edge %0d, expected one step %s from the written value",
+                           k, value, landed, $signed(stepped_to), stepped_on,
+                           dir > 0 ? "up" : "down"));
+      if (stepped_on >= landed + 2 && exponent != env.lms_model.acq_exponent(LOOP_OFFSET))
+        env.fail($sformatf("lms: o_%0d stepped with exponent %0d on edge %0d, two edges after the write reset its gear",
+                           k, exponent, stepped_on));
+
+      // One step from reset
+      lms_tb_read_loop(env, c, state_value, gear_value, "after the later slot");
+      if (state_value[0] || state_value[23:16] != 8'd1 ||
+          gear_value != 0)
+        env.fail($sformatf("lms: o_%0d after the later slot: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h, expected one step from reset",
+                           k, state_value, gear_value));
+      hits++;
+      if (!was_reset) restarted++;
+      if (env.cfg.verbose)
+        $display("lms: o_%0d written on edge %0d after the close on %0d, stepped on edge %0d to %0d",
+                 k, landed, env.lms_model.seq_close, stepped_on, $signed(stepped_to));
+    end
+    env.wait_adc(20);
+  end
+  watching = 1'b0;
+  $display("lms: writes before their own slot: %0d in %0d tries, %0d of them over a state that was not reset",
+           hits, tries, restarted);
+  if (hits < 4 || restarted == 0)
+    env.fail($sformatf("lms: %0d writes landed before their slot, %0d over a running state; stimulus error",
+                       hits, restarted));
+  lms_tb_check_registers(env, "after the writes before their slot");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -2100,6 +2237,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_gating": lms_gating(env);
     "lms_runaway": lms_runaway(env);
     "lms_apb_collision": lms_apb_collision(env);
+    "lms_write_later_slot": lms_write_later_slot(env);
     "lms_hold_disable": lms_hold_disable(env);
     "lms_adc_reset": lms_adc_reset(env);
     "lms_upset": lms_upset(env);

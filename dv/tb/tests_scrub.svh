@@ -1125,6 +1125,225 @@ class scrub_test;
     report_worst("converter resets");
     stream_tb_finish(env, 1'b0);
   endtask
+  // A converter-register write lands on one edge K in [start, end] of its access, and K cannot be
+  // seen for a register outside the store. So each run aims the event at one offset from the
+  // access start and checks the outcome against every K the window allows.
+  task automatic clear_access(bit [APB_ADDR_W-1:0] addr, bit [31:0] data, bit [3:0] strb,
+                              output longint unsigned start_edge, output longint unsigned end_edge,
+                              output longint unsigned call_edge);
+    elb_apb_access_t item;
+    item = '{default: 0};
+    item.write = 1'b1;
+    item.addr = addr;
+    item.wdata = data;
+    item.strb = strb;
+    call_edge = env.conv.next_beat();
+    env.apb.access(item);
+    if (item.slverr || item.timed_out) fail($sformatf("write of 0x%03h failed", addr));
+    start_edge = env.conv.first_edge_after(item.start_time);
+    end_edge = env.conv.last_edge_before(item.ready_time);
+  endtask
+
+  // A correction counted on edge X and a clear of CORRECTIONS landing on edge K. The count before
+  // the clear is at least one, so a count that survived a clear would read above one. Outcome 0
+  // when X <= K (the count on K is lost), 1 when X > K. K is not visible, so every run is checked
+  // against each K its access allows, and each pass sweeps X over the whole access so that one run
+  // of the pass meets K.
+  task automatic run_count_clear_race();
+    int unsigned words[$];
+    int unsigned word;
+    int unsigned filler;
+    int unsigned phase_word;
+    longint unsigned phase_edge;
+    longint unsigned visit;
+    longint unsigned upset_edge;
+    longint unsigned start_edge;
+    longint unsigned end_edge;
+    longint unsigned call_edge;
+    longint counted;
+    int lead;
+    int span;
+    int offset;
+    int unsigned runs;
+    int unsigned overlapped;
+    int unsigned lost;
+    int unsigned kept;
+    int unsigned proven;
+    int unsigned cycles;
+
+    setup();
+    quiet_words(words);
+    phase_word = words[$urandom_range(words.size() - 1)];
+    upset_edge = edge_now();
+    single_upset(phase_word, "phase");
+    if (watch.first_edge(phase_word, REQ_SCRUB, upset_edge) < 0) begin
+      fail("no scrub rewrite to take the phase from");
+      return;
+    end
+    phase_edge = longint'(watch.first_edge(phase_word, REQ_SCRUB, upset_edge));
+
+    // Lead from the call to the access start, and the window length
+    clear_access(REG_SCRUB_COUNT, 32'h0001_0001, 4'b0101, start_edge, end_edge, call_edge);
+    lead = int'(start_edge - call_edge);
+    span = int'(end_edge - start_edge);
+    $display("scrub: clear access starts %0d edges after the call and spans %0d edges", lead, span);
+
+    runs = 0;
+    overlapped = 0;
+    lost = 0;
+    kept = 0;
+    proven = 0;
+    for (int pass = 0; pass < 3; pass++) begin
+      for (offset = -3; offset <= span + 4; offset++) begin
+        word = words[$urandom_range(words.size() - 1)];
+        do filler = words[$urandom_range(words.size() - 1)]; while (filler == word);
+
+        // One correction ahead of the race so that the field is not zero
+        single_upset(filler, "filler");
+        env.wait_adc(4);
+        read_counts(corrections_seen, recoveries_seen);
+        if (corrections_seen == 0 || recoveries_seen != 0)
+          fail($sformatf("offset %0d: SCRUB_COUNT reads %0d corrections and %0d recoveries before the clear",
+                         offset, corrections_seen, recoveries_seen));
+
+        // The word's next visit far enough ahead for the upset and the call
+        visit = visit_edge(word, edge_now() + longint'(lead) + 8, phase_edge, phase_word);
+        while (edge_now() + STORE_WORDS < visit + 2) env.wait_adc(1);
+        upset_edge = edge_now();
+        word_upset(site_of[word], 32'd0, 32'd0, 32'd1 << $urandom_range(upset_widths[site_of[word]] - 1));
+        while (env.conv.next_beat() + longint'(lead) + longint'(offset) < visit) begin
+          @(posedge env.adc_vif.clk);
+          #1;
+        end
+        #($urandom_range(10000) * 1ps);
+        clear_access(REG_SCRUB_COUNT, 32'h0000_0001, 4'b0001, start_edge, end_edge, call_edge);
+        wait_agree(word, 300, cycles);
+        env.wait_adc(4);
+        counted = watch.first_edge(word, REQ_SCRUB, upset_edge);
+        read_counts(corrections_seen, recoveries_seen);
+        runs++;
+        if (counted < 0) begin
+          fail($sformatf("offset %0d: no scrub rewrite of word %0d", offset, word));
+          continue;
+        end
+        if (recoveries_seen != 0)
+          fail($sformatf("offset %0d: RECOVERIES %0d after a clear of CORRECTIONS only", offset,
+                         recoveries_seen));
+        if (corrections_seen > 1)
+          fail($sformatf("offset %0d: CORRECTIONS %0d after the clear, a count survived it", offset,
+                         corrections_seen));
+        else if (counted <= longint'(start_edge) && corrections_seen != 0)
+          fail($sformatf("offset %0d: count on edge %0d, clear lands in %0d..%0d, CORRECTIONS %0d, expected 0",
+                         offset, counted, start_edge, end_edge, corrections_seen));
+        else if (counted > longint'(end_edge) && corrections_seen != 1)
+          fail($sformatf("offset %0d: count on edge %0d, clear lands in %0d..%0d, CORRECTIONS %0d, expected 1",
+                         offset, counted, start_edge, end_edge, corrections_seen));
+        if (counted >= longint'(start_edge) && counted <= longint'(end_edge)) begin
+          overlapped++;
+          if (corrections_seen == 0) lost++;
+          else kept++;
+          // K <= end and K >= X leave only K = X
+          if (corrections_seen == 0 && counted == longint'(end_edge)) proven++;
+        end
+        if (env.cfg.verbose)
+          $display("scrub: offset %0d: count on edge %0d, clear access %0d..%0d, CORRECTIONS %0d",
+                   offset, counted, start_edge, end_edge, corrections_seen);
+      end
+    end
+    $display("scrub: %0d clears, %0d with the count inside the access: count lost %0d, kept %0d, same edge proven %0d",
+             runs, overlapped, lost, kept, proven);
+    if (lost == 0 || kept == 0)
+      fail("the counts never met both sides of the clear's landing edge; stimulus error");
+    if (watch.stale != 0) fail($sformatf("%0d stale scrub rewrites", watch.stale));
+    stream_tb_finish(env);
+  endtask
+
+  // A new over-range of sub-converter k sampled on edge s and a clear of OVR_CAPTURE bit k landing
+  // on edge K. The capture edge is s or later, so an s after the access must leave the bit set.
+  // Inside the access either outcome is allowed, and within one pass the bit must follow s: once
+  // kept at one offset it is kept at every later one.
+  task automatic run_ovr_clear_race();
+    longint unsigned start_edge;
+    longint unsigned end_edge;
+    longint unsigned call_edge;
+    longint unsigned sample_edge;
+    longint unsigned preset_edge;
+    int lead;
+    int span;
+    int first_kept[2];
+    int unsigned sub;
+    int unsigned inside_kept;
+    int unsigned inside_cleared;
+    bit [31:0] value;
+
+    setup();
+    lead = 0;
+    span = 0;
+    inside_kept = 0;
+    inside_cleared = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      sub = $urandom_range(SUBADCS - 1);
+      first_kept[pass] = -100;
+      for (int offset = -4; offset <= 24; offset++) begin
+        // The bit set well ahead of the race
+        preset_edge = env.conv.next_beat() + 4;
+        env.conv.force_over_range[preset_edge] = LANES'(1) << (sub + SUBADCS * $urandom_range(3));
+        env.wait_adc(24);
+        lms_tb_read(env, REG_OVR_CAPTURE, value);
+        if (value != (32'd1 << sub))
+          fail($sformatf("pass %0d offset %0d: OVR_CAPTURE 0x%08h before the clear, expected 0x%08h",
+                         pass, offset, value, 32'd1 << sub));
+
+        // The new over-range placed from the call edge, then the clear
+        call_edge = env.conv.next_beat() + 8;
+        sample_edge = call_edge + longint'(lead) + longint'(offset);
+        env.conv.force_over_range[sample_edge] = LANES'(1) << (sub + SUBADCS * $urandom_range(3));
+        while (env.conv.next_beat() < call_edge) begin
+          @(posedge env.adc_vif.clk);
+          #1;
+        end
+        #($urandom_range(10000) * 1ps);
+        clear_access(REG_OVR_CAPTURE, 32'd1 << sub, 4'b0001, start_edge, end_edge, call_edge);
+        if (pass == 0 && offset == -4) begin
+          lead = int'(start_edge - call_edge);
+          span = int'(end_edge - start_edge);
+          $display("scrub: clear access starts %0d edges after the call and spans %0d edges", lead,
+                   span);
+        end
+        env.wait_adc(24);
+        lms_tb_read(env, REG_OVR_CAPTURE, value);
+        if (env.cfg.verbose)
+          $display("scrub: pass %0d offset %0d: over-range on edge %0d, clear access %0d..%0d, OVR_CAPTURE 0x%08h",
+                   pass, offset, sample_edge, start_edge, end_edge, value);
+
+        if ((value & ~(32'd1 << sub)) != 0)
+          fail($sformatf("pass %0d offset %0d: OVR_CAPTURE 0x%08h, only bit %0d can be set", pass,
+                         offset, value, sub));
+        if (sample_edge > end_edge && !value[sub])
+          fail($sformatf("pass %0d offset %0d: over-range sampled on edge %0d after the access %0d..%0d, OVR_CAPTURE bit %0d clear",
+                         pass, offset, sample_edge, start_edge, end_edge, sub));
+        if (value[sub] && first_kept[pass] == -100) first_kept[pass] = offset;
+        else if (!value[sub] && first_kept[pass] != -100)
+          fail($sformatf("pass %0d offset %0d: OVR_CAPTURE bit %0d cleared, though it was kept at offset %0d",
+                         pass, offset, sub, first_kept[pass]));
+        if (sample_edge >= start_edge && sample_edge <= end_edge) begin
+          if (value[sub]) inside_kept++;
+          else inside_cleared++;
+        end
+
+        // Clean bits for the next preset
+        env.conv.force_over_range.delete();
+        clear_access(REG_OVR_CAPTURE, 32'hF, 4'b0001, start_edge, end_edge, call_edge);
+        env.wait_adc(8);
+      end
+      if (first_kept[pass] == -100) fail($sformatf("pass %0d: OVR_CAPTURE bit never survived the clear", pass));
+    end
+    $display("scrub: over-range sampled inside the clear access: bit kept %0d, cleared %0d; first kept at offsets %0d and %0d",
+             inside_kept, inside_cleared, first_kept[0], first_kept[1]);
+    if (first_kept[0] == -4 || first_kept[1] == -4)
+      fail("the bit was kept at the earliest offset; the sweep does not reach before the landing edge");
+    stream_tb_finish(env);
+  endtask
 endclass
 
 task automatic scrub_run_test(string name, elb_env env, output bit known);
@@ -1144,6 +1363,8 @@ task automatic scrub_run_test(string name, elb_env env, output bit known);
     "scrub_three_way_config": test.run_three_way_config();
     "scrub_recovery_step": test.run_recovery_meets_step();
     "scrub_count_reads": test.run_count_reads();
+    "scrub_count_clear_race": test.run_count_clear_race();
+    "ovr_capture_clear_race": test.run_ovr_clear_race();
     default: known = 1'b0;
   endcase
 endtask
