@@ -826,6 +826,120 @@ task automatic stream_cfg_pending_moved(elb_env env);
   stream_tb_finish(env);
 endtask
 
+// Sample index of the sys_clk edge at time t, or -1
+function automatic int stream_tb_edge_index(ref realtime times[$], input realtime t);
+  for (int i = times.size() - 1; i >= 0; i--)
+    if (times[i] > t - 1ns && times[i] < t + 1ns) return i;
+  return -1;
+endfunction
+
+// Whole-block drops under a stall and the overflow bits they set. STATUS.OVERFLOW is the ALARM
+// bit one sys_clk cycle old, and alarm_irq is ALARM & ALARM_MASK registered, so with only the
+// overflow alarm enabled both rise on the same edge, and both fall on the second edge after a
+// clear. With the mask at zero STATUS.OVERFLOW still rises and alarm_irq stays low.
+task automatic regs_overflow_status(elb_env env);
+  realtime times[$];
+  bit irq_seen[$];
+  bit [31:0] status_seen[$];
+  bit sampling;
+  bit [31:0] data;
+  bit [31:0] drops;
+  bit slverr;
+  int first;
+  int rise_status;
+  int rise_irq;
+  int e;
+  int unsigned limit;
+  elb_apb_access_t item;
+
+  stream_tb_setup(env, 8, 4, 1'b1);
+  env.sb.drops_forbidden = 1'b0;
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 32));
+  stream_tb_wait_lock(env, 400);
+  env.wait_adc(400);
+  env.apb.write(REG_ALARM_MASK, 32'd1 << ALARM_OVERFLOW, slverr);
+  env.apb.write(REG_ALARM, TB_ALARM_BITS, slverr);
+  env.wait_sys(4);
+
+  // status and alarm_irq as each sys_clk edge saw them, left by the edge before
+  sampling = 1'b1;
+  fork
+    while (sampling) begin
+      @(env.sys_vif.mon_cb);
+      times.push_back($realtime);
+      irq_seen.push_back(env.sys_vif.mon_cb.alarm_irq === 1'b1);
+      status_seen.push_back(env.sys_vif.mon_cb.status);
+    end
+  join_none
+
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1) env.apb.write(REG_ALARM_MASK, 32'd0, slverr);
+    env.wait_sys(8);
+    first = times.size();
+    if (status_seen[first-1][STATUS_OVERFLOW] || irq_seen[first-1])
+      env.fail($sformatf("stream: round %0d: status 0x%08h, alarm_irq %0b before the stall", round,
+                         status_seen[first-1], irq_seen[first-1]));
+
+    // Stall until the overflow shows, then let the stream drain
+    stream_tb_ready(env, 0);
+    limit = 0;
+    while (env.sys_vif.status[STATUS_OVERFLOW] !== 1'b1 && limit < 20000) begin
+      env.wait_sys(1);
+      limit++;
+    end
+    env.wait_sys(4);
+    stream_tb_ready(env, 100);
+    env.wait_adc(1500);
+    if (env.frame_model.skipped_frames == 0) env.fail($sformatf("stream: round %0d: the stall dropped no block", round));
+
+    rise_status = -1;
+    rise_irq = -1;
+    for (int i = first; i < times.size(); i++) begin
+      if (rise_status < 0 && status_seen[i][STATUS_OVERFLOW]) rise_status = i;
+      if (rise_irq < 0 && irq_seen[i]) rise_irq = i;
+      if (rise_status >= 0 && !status_seen[i][STATUS_OVERFLOW])
+        env.fail($sformatf("stream: round %0d: STATUS overflow fell %0d edges after it rose, with no clear",
+                           round, i - rise_status));
+    end
+    if (rise_status < 0) begin
+      env.fail($sformatf("stream: round %0d: STATUS overflow never rose under the stall", round));
+      continue;
+    end
+    if (round == 0 && rise_irq != rise_status)
+      env.fail($sformatf("stream: STATUS overflow rose on sys_clk edge %0d, alarm_irq on %0d; both follow ALARM by one edge",
+                         rise_status - first, rise_irq - first));
+    if (round == 1 && rise_irq >= 0)
+      env.fail($sformatf("stream: alarm_irq rose %0d edges after the stall with every alarm masked",
+                         rise_irq - first));
+
+    stream_tb_read(env, REG_ALARM, data);
+    if (!data[ALARM_OVERFLOW]) env.fail($sformatf("stream: round %0d: ALARM 0x%08h after the drop", round, data));
+    stream_tb_read(env, REG_STATUS, data);
+    if (!data[STATUS_OVERFLOW]) env.fail($sformatf("stream: round %0d: STATUS 0x%08h after the drop", round, data));
+    stream_tb_read(env, REG_DROP_COUNT, drops);
+    if (drops == 0) env.fail($sformatf("stream: round %0d: DROP_COUNT 0 with the overflow bit set", round));
+    $display("stream: round %0d: STATUS overflow rose %0d sys_clk edges after the stall began, alarm_irq %0d, DROP_COUNT %0d",
+             round, rise_status - first, rise_irq < 0 ? -1 : rise_irq - first, drops);
+
+    // The clear takes both down on the same edge
+    if (round == 0) begin
+      env.apb.write(REG_ALARM, 32'd1 << ALARM_OVERFLOW, slverr);
+      item = env.apb.last();
+      env.wait_sys(4);
+      e = stream_tb_edge_index(times, item.ready_time);
+      if (e < 0) env.fail("stream: the clear's last edge was not sampled");
+      else if (!status_seen[e+1][STATUS_OVERFLOW] || !irq_seen[e+1] ||
+               status_seen[e+2][STATUS_OVERFLOW] || irq_seen[e+2])
+        env.fail($sformatf("stream: ALARM clear on sys_clk edge %0d: STATUS overflow %0b then %0b, alarm_irq %0b then %0b, expected 1 then 0 for both",
+                           e, status_seen[e+1][STATUS_OVERFLOW], status_seen[e+2][STATUS_OVERFLOW],
+                           irq_seen[e+1], irq_seen[e+2]));
+    end
+  end
+  sampling = 1'b0;
+  stream_tb_finish(env);
+endtask
+
 task automatic stream_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -833,6 +947,7 @@ task automatic stream_run_test(string name, elb_env env, output bit known);
     "stream_full_rate_l32": stream_full_rate(env, 32, 2);
     "stream_full_rate_l1": stream_full_rate(env, 1, 7);
     "stream_backpressure": stream_backpressure(env);
+    "regs_overflow_status": regs_overflow_status(env);
     "stream_sync_faults": stream_sync_faults(env);
     "stream_realign": stream_realign(env);
     "stream_confirm_missing": stream_confirm_missing(env);
