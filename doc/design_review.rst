@@ -426,7 +426,7 @@ requirements and the text under review.
      - low
      - Not fixed. The result is defined and the loop state is reset, so the
        next windows correct it. Listed as a known issue.
-     - None, no test aims a write between a coefficient's slots
+     - ``lms_write_later_slot``
    * - RR-9
      - Lowering ``LOOP_TRACK`` under a + gear leaves the gear high, so drops
        take effect on the step size only after several blocks.

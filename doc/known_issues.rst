@@ -82,12 +82,20 @@ Checks not run
        ideal clocks, where hold says little, and ``make pnr`` reports setup
        and hold at both corners after layout.
    * - review rows with no covering test
-     - LR-12, LR-13, RR-8, RR-9 and RR-11 are accepted weaknesses listed
-       below that no test provokes, and RR-13 was a correction of the text.
+     - LR-12, LR-13, RR-9 and RR-11 are accepted weaknesses listed below
+       that no test provokes, and RR-13 was a correction of the text. RR-8
+       is provoked by ``lms_write_later_slot``.
        LR-4 is covered on the -6 dBFS multitone (``mon_multitone_clean``)
        but not below -9 dBFS, where it bites. LR-7 is covered for the
        leaky counter at the default window, and no test runs a 16-beat
        window at 1 in 8.
+   * - clears of ``SCRUB_COUNT`` and ``OVR_CAPTURE`` on the very edge of a
+       count or capture
+     - ``scrub_count_clear_race`` and ``ovr_capture_clear_race`` sweep the
+       count or capture across the clear's access and check every outcome
+       against the landing edges the access allows, but the landing edge of
+       these writes cannot be seen at the ports, so the same-edge outcome
+       is met without being confirmed.
    * - the convergence runs of the class testbench
      - ``make converge`` (the class testbench in Verilator) was not run after
        the estimator redesign. The lock times in the README come from ``make

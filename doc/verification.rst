@@ -308,6 +308,20 @@ without failing the target.
      - the recovery of every configuration word to its reset value, bridge
        writes and estimator slots on the edge of a recovery, and
        ``SCRUB_COUNT`` read while rewrites land
+   * - 
+     - ``scrub_count_clear_race``
+     - a ``SCRUB_COUNT`` clear swept across a counted correction, each
+       outcome checked against the landing edges its access allows
+   * - 
+     - ``ovr_capture_clear_race``, ``regs_overflow_status``
+     - an ``OVR_CAPTURE`` clear swept across a new over-range, and the
+       ``STATUS`` overflow bit rising and falling with ``alarm_irq`` around a
+       dropped block
+   * - 
+     - ``lms_write_later_slot``
+     - a coefficient write after the close and before its own slot (RR-8):
+       the slot steps the written value in the latched direction, and the
+       loop state leaves reset by that one step
    * - long runs
      - ``perf_converge``
      - ``make converge`` in Verilator, outside CI: lock times on four seeds
