@@ -127,6 +127,7 @@ module elb_lms_vote_chk
 
   logic                                           reset_n;
   logic                                           active;
+  logic                                           enabled;
   logic      [    FILL_W-1:0]                     fill_q;
   logic                                           filled;
 
@@ -169,7 +170,10 @@ module elb_lms_vote_chk
     end
   end
 
-  assign filled = fill_q == FILL_W'(HISTORY);
+  // The reset level counts as well. A reset that is already low at time 0 has no falling
+  // edge, so until the first clock edge active and fill_q still hold their initial values.
+  assign enabled = reset_n && active;
+  assign filled  = fill_q == FILL_W'(HISTORY);
 
   // Input history
   always_ff @(posedge clk) begin
@@ -267,62 +271,62 @@ module elb_lms_vote_chk
 
   // Known outputs
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!active) !$isunknown(
+  assert property (@(posedge clk) disable iff (!enabled) !$isunknown(
       {vote_step_close, vote_step_sign, vote_step_clear}
   ));
 
   // The step engine ends only a sequence that was opened
   a_done_in_sequence :
-  assert property (@(posedge clk) disable iff (!active) step_vote_done |-> open_now);
+  assert property (@(posedge clk) disable iff (!enabled) step_vote_done |-> open_now);
 
   a_no_close_in_sequence :
-  assert property (@(posedge clk) disable iff (!active) (vote_step_close != '0) |-> !open_q);
+  assert property (@(posedge clk) disable iff (!enabled) (vote_step_close != '0) |-> !open_q);
 
   // No beat counts from the close until the settling entries are over
   a_no_count_settling :
-  assert property (@(posedge clk) disable iff (!active) blocked |-> (entry_counted == '0));
+  assert property (@(posedge clk) disable iff (!enabled) blocked |-> (entry_counted == '0));
 
   for (genvar loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin : gen_type
     // Entry of each beat as the gate, LOOP_CTRL and flags of its own cycle and of its neighbours
     // say, and settling ends on exactly its last edge
     a_entry_cleared :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         history_known |-> entry_cleared[loop_type] == expect_cleared[loop_type]);
 
     a_entry_counted :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         history_known |-> entry_counted[loop_type] == expect_counted[loop_type]);
 
     a_clear_close_exclusive :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         !(vote_step_clear[loop_type] && vote_step_close[loop_type]));
 
     // A close exactly on the 256th counted beat since the last clear or close
     a_close_on_window :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         vote_step_close[loop_type] == expect_close_q[loop_type]);
 
     a_clear_follows_entry :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         entry_cleared[loop_type] |=> vote_step_clear[loop_type]);
 
     if (loop_type < BUILT_TYPES) begin : gen_built
       a_entry_skipped :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           history_known |-> entry_skipped[loop_type] == expect_skipped[loop_type]);
 
       a_count_model :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           window_count[loop_type] == model_count_q[loop_type]);
 
       a_count_skipped :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           !entry_cleared[loop_type] && !entry_counted[loop_type] |=> $stable(
           window_count[loop_type]
       ));
     end else begin : gen_absent
       a_never_counted :
-      assert property (@(posedge clk) disable iff (!active) !entry_counted[loop_type]);
+      assert property (@(posedge clk) disable iff (!enabled) !entry_counted[loop_type]);
     end
   end
 
@@ -331,7 +335,7 @@ module elb_lms_vote_chk
     localparam int SUB = (decision < DECISION_GAIN1) ? decision : decision - DECISION_GAIN1 + 1;
 
     a_decision :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         entry_counted[LOOP] |-> int'(offset_gain_decision[decision]) == (
         (LOOP == LOOP_OFFSET) ? offset_expect(
         beat_q[ENTRY], SUB
@@ -340,24 +344,24 @@ module elb_lms_vote_chk
     )));
 
     a_sum_cleared :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         entry_cleared[LOOP] || close_now[LOOP] |=> offset_gain_sum[decision] == '0);
 
     a_sum_skipped :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         !entry_cleared[LOOP] && !entry_counted[LOOP] |=> $stable(
         offset_gain_sum[decision]
     ));
 
     a_sum_counted :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         entry_counted[LOOP] && !close_now[LOOP] |=>
         longint'(offset_gain_sum[decision]) == $past(
         sum_next[decision]
     ));
 
     a_sign :
-    assert property (@(posedge clk) disable iff (!active)
+    assert property (@(posedge clk) disable iff (!enabled)
         vote_step_sign[decision] == expect_sign_q[decision]);
   end
 
@@ -367,7 +371,7 @@ module elb_lms_vote_chk
 
       // The boundary term is dropped when the next beat is gated
       a_decision :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           entry_counted[LOOP_SKEW] |-> longint'($signed(
           skew_decision[sub]
       )) == longint'(skew_expect(
@@ -375,17 +379,17 @@ module elb_lms_vote_chk
       )));
 
       a_sum_cleared :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           entry_cleared[LOOP_SKEW] || close_now[LOOP_SKEW] |=> skew_sum[sub] == '0);
 
       a_sum_skipped :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           !entry_cleared[LOOP_SKEW] && !entry_counted[LOOP_SKEW] |=> $stable(
           skew_sum[sub]
       ));
 
       a_sum_counted :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           entry_counted[LOOP_SKEW] && !close_now[LOOP_SKEW] |=>
           longint'($signed(
           skew_sum[sub]
@@ -395,7 +399,7 @@ module elb_lms_vote_chk
 
       // The window sum never overflows: it stays within the counted beats' largest decisions
       a_decision_bound :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           entry_counted[LOOP_SKEW] |->
           longint'($signed(
           skew_decision[sub]
@@ -404,25 +408,25 @@ module elb_lms_vote_chk
       )) >= -SKEW_DECISION_MAX);
 
       a_sum_bound :
-      assert property (@(posedge clk) disable iff (!active) longint'($signed(
+      assert property (@(posedge clk) disable iff (!enabled) longint'($signed(
           skew_sum[sub]
       )) <= longint'(window_count[LOOP_SKEW]) * SKEW_DECISION_MAX && longint'($signed(
           skew_sum[sub]
       )) >= -longint'(window_count[LOOP_SKEW]) * SKEW_DECISION_MAX);
 
       a_no_overflow :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           entry_counted[LOOP_SKEW] |->
           sum_next[DECISION] <= SKEW_SUM_MAX && sum_next[DECISION] >= -SKEW_SUM_MAX - 1);
 
       a_sign :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           vote_step_sign[DECISION] == expect_sign_q[DECISION]);
     end
   end else begin : gen_go
     for (genvar sub = 1; sub < SUBADCS; sub++) begin : gen_sub
       a_no_skew_sign :
-      assert property (@(posedge clk) disable iff (!active)
+      assert property (@(posedge clk) disable iff (!enabled)
           vote_step_sign[DECISION_SKEW1+sub-1] == SUM_ZERO);
     end
   end
