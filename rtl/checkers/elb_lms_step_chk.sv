@@ -55,12 +55,18 @@ module elb_lms_step_chk
   // Slot of the g_0 centring step, after the four offsets and three gains
   localparam logic [SLOTS-1:0] GAIN_REFERENCE = SLOTS'(1) << (2 * SUBADCS - 1);
 
-  logic                           active;
-  logic                           step_request;
-  logic                           index_is_coef;
-  logic                           index_is_snap;
-  logic signed [STORE_DATA_W-1:0] step_move;
-  logic        [STORE_DATA_W-1:0] snapshot_source;
+  logic                                        active;
+  logic                                        step_request;
+  logic                                        index_is_coef;
+  logic                                        index_is_snap;
+  logic signed [STORE_DATA_W-1:0]              step_move;
+  logic        [STORE_DATA_W-1:0]              snapshot_source;
+
+  // Terms of each coefficient that $past reads. They are module-level arrays because Verilator
+  // resolves a signal declared in a generate block to the first block's copy inside $past and
+  // $stable, so the $past below takes only module-level signals.
+  logic        [       COEFS-1:0][   GEAR_W:0] acq_plus_gear;
+  logic        [       COEFS-1:0][DWELL_W+7:0] dwell_limit;
 
   assign active = reset_vote(rst_n);
 
@@ -251,6 +257,9 @@ module elb_lms_step_chk
     localparam logic [STORE_ADDR_W-1:0] INDEX = coef_index(coef);
 
     if (STATELESS) begin : gen_stateless
+      assign acq_plus_gear[coef] = '0;
+      assign dwell_limit[coef]   = '0;
+
       a_stateless_reads_zero :
       assert property (@(posedge clk) disable iff (!active)
           step_coef_status[coef] == '0 && step_coef_gear[coef] == '0);
@@ -258,14 +267,12 @@ module elb_lms_step_chk
       a_stateless_never_steps :
       assert property (@(posedge clk) disable iff (!active) !coef_step[coef]);
     end else begin : gen_state
-      coef_fsm_t               state;
-      logic      [   GEAR_W:0] acq_plus_gear;
-      logic      [DWELL_W+7:0] dwell_limit;
-      logic                    drop_step;
+      coef_fsm_t state;
+      logic      drop_step;
 
       assign state = coef_state[coef];
-      assign acq_plus_gear = (GEAR_W + 1)'(cfg_acq[LOOP_TYPE]) + (GEAR_W + 1)'(state.gear);
-      assign dwell_limit = (DWELL_W + 8)'(cfg_dwell[LOOP_TYPE]) << state.gear;
+      assign acq_plus_gear[coef] = (GEAR_W + 1)'(cfg_acq[LOOP_TYPE]) + (GEAR_W + 1)'(state.gear);
+      assign dwell_limit[coef] = (DWELL_W + 8)'(cfg_dwell[LOOP_TYPE]) << state.gear;
       assign drop_step = coef_step[coef] && slot_drop && !slot_runaway && !coef_reset[coef];
 
       a_status_reserved_zero :
@@ -298,11 +305,11 @@ module elb_lms_step_chk
       a_gear_rises_below_track :
       assert property (@(posedge clk) disable iff (!active)
           coef_step[coef] && !coef_reset[coef] ##1 state.gear > $past(
-          state.gear
+          coef_state[coef].gear
       ) |-> $past(
-          acq_plus_gear < (GEAR_W + 1)'(cfg_track[LOOP_TYPE])
+          acq_plus_gear[coef] < (GEAR_W + 1)'(cfg_track[LOOP_TYPE])
       ) && state.gear == $past(
-          state.gear
+          coef_state[coef].gear
       ) + GEAR_W'(1) && state.dwell == '0);
 
       // After a step the dwell stands below D * 2^gear
@@ -311,12 +318,12 @@ module elb_lms_step_chk
           coef_step[coef] && !coef_reset[coef] |=> state.dwell == '0 || (DWELL_W + 8)'(
           state.dwell
       ) < $past(
-          dwell_limit
+          dwell_limit[coef]
       ));
 
       a_dwell_stops_at_track :
       assert property (@(posedge clk) disable iff (!active)
-          coef_step[coef] && !coef_reset[coef] && acq_plus_gear >= (GEAR_W + 1)'(
+          coef_step[coef] && !coef_reset[coef] && acq_plus_gear[coef] >= (GEAR_W + 1)'(
           cfg_track[LOOP_TYPE]
       ) |=> state.dwell == '0);
 
@@ -349,20 +356,20 @@ module elb_lms_step_chk
       assert property (@(posedge clk) disable iff (!active)
           drop_step && state.gear != '0 |=> state.state == COEF_LOCKED && state.dwell == '0
           && state.gear == $past(
-          state.gear
+          coef_state[coef].gear
       ) - GEAR_W'(1));
 
       a_drop_counted :
       assert property (@(posedge clk) disable iff (!active) drop_step |=> state.drops == (($past(
-          state.drops
+          coef_state[coef].drops
       ) == '1) ? '1 : $past(
-          state.drops
+          coef_state[coef].drops
       ) + 1'b1));
 
       a_drops_only_rise :
       assert property (@(posedge clk) disable iff (!active)
           !coef_reset[coef] |=> state.drops >= $past(
-          state.drops
+          coef_state[coef].drops
       ));
     end
   end
