@@ -62,13 +62,16 @@ module elb_lms_step_chk
   logic signed [STORE_DATA_W-1:0]              step_move;
   logic        [STORE_DATA_W-1:0]              snapshot_source;
 
-  // Terms of each coefficient that $past reads. They are module-level arrays because Verilator
-  // resolves a signal declared in a generate block to the first block's copy inside $past and
-  // $stable, so the $past below takes only module-level signals.
+  // Terms of each coefficient, kept in module-level arrays. Verilator reads a signal declared in
+  // a generate block from the first block's copy inside $past and $stable and in the antecedent
+  // of |=>, so the properties below use no generate-local signals.
   logic        [       COEFS-1:0][   GEAR_W:0] acq_plus_gear;
   logic        [       COEFS-1:0][DWELL_W+7:0] dwell_limit;
+  logic        [       COEFS-1:0]              drop_step;
+  coef_fsm_t   [       COEFS-1:0]              state;
 
   assign active = reset_vote(rst_n);
+  assign state = coef_state;
 
   assign step_request = step_store_valid && !seq_snap_phase;
   assign index_is_coef = coef_word(step_store_index) && (HAS_SKEW || !skew_word(step_store_index));
@@ -259,6 +262,7 @@ module elb_lms_step_chk
     if (STATELESS) begin : gen_stateless
       assign acq_plus_gear[coef] = '0;
       assign dwell_limit[coef]   = '0;
+      assign drop_step[coef]     = 1'b0;
 
       a_stateless_reads_zero :
       assert property (@(posedge clk) disable iff (!active)
@@ -267,13 +271,10 @@ module elb_lms_step_chk
       a_stateless_never_steps :
       assert property (@(posedge clk) disable iff (!active) !coef_step[coef]);
     end else begin : gen_state
-      coef_fsm_t state;
-      logic      drop_step;
-
-      assign state = coef_state[coef];
-      assign acq_plus_gear[coef] = (GEAR_W + 1)'(cfg_acq[LOOP_TYPE]) + (GEAR_W + 1)'(state.gear);
-      assign dwell_limit[coef] = (DWELL_W + 8)'(cfg_dwell[LOOP_TYPE]) << state.gear;
-      assign drop_step = coef_step[coef] && slot_drop && !slot_runaway && !coef_reset[coef];
+      assign acq_plus_gear[coef] = (GEAR_W + 1)'(cfg_acq[LOOP_TYPE])
+                                 + (GEAR_W + 1)'(state[coef].gear);
+      assign dwell_limit[coef] = (DWELL_W + 8)'(cfg_dwell[LOOP_TYPE]) << state[coef].gear;
+      assign drop_step[coef] = coef_step[coef] && slot_drop && !slot_runaway && !coef_reset[coef];
 
       a_status_reserved_zero :
       assert property (@(posedge clk) disable iff (!active)
@@ -300,23 +301,23 @@ module elb_lms_step_chk
 
       // Gears stay within the exponent range and rise only while a + gear < t
       a_gear_in_range :
-      assert property (@(posedge clk) disable iff (!active) state.gear <= GEAR_W'(GEAR_MAX));
+      assert property (@(posedge clk) disable iff (!active) state[coef].gear <= GEAR_W'(GEAR_MAX));
 
       a_gear_rises_below_track :
       assert property (@(posedge clk) disable iff (!active)
-          coef_step[coef] && !coef_reset[coef] ##1 state.gear > $past(
-          coef_state[coef].gear
+          coef_step[coef] && !coef_reset[coef] ##1 state[coef].gear > $past(
+          state[coef].gear
       ) |-> $past(
           acq_plus_gear[coef] < (GEAR_W + 1)'(cfg_track[LOOP_TYPE])
-      ) && state.gear == $past(
-          coef_state[coef].gear
-      ) + GEAR_W'(1) && state.dwell == '0);
+      ) && state[coef].gear == $past(
+          state[coef].gear
+      ) + GEAR_W'(1) && state[coef].dwell == '0);
 
       // After a step the dwell stands below D * 2^gear
       a_dwell_below_limit :
       assert property (@(posedge clk) disable iff (!active)
-          coef_step[coef] && !coef_reset[coef] |=> state.dwell == '0 || (DWELL_W + 8)'(
-          state.dwell
+          coef_step[coef] && !coef_reset[coef] |=> state[coef].dwell == '0 || (DWELL_W + 8)'(
+          state[coef].dwell
       ) < $past(
           dwell_limit[coef]
       ));
@@ -325,51 +326,54 @@ module elb_lms_step_chk
       assert property (@(posedge clk) disable iff (!active)
           coef_step[coef] && !coef_reset[coef] && acq_plus_gear[coef] >= (GEAR_W + 1)'(
           cfg_track[LOOP_TYPE]
-      ) |=> state.dwell == '0);
+      ) |=> state[coef].dwell == '0);
 
       // ACQUIRE keeps the gear, the dwell and the change block at zero
       a_acquire_at_gear_zero :
       assert property (@(posedge clk) disable iff (!active)
-          state.state == COEF_ACQUIRE |-> state.gear == '0 && state.dwell == '0
-          && state.change_steps == '0 && state.change_net == '0);
+          state[coef].state == COEF_ACQUIRE
+          |-> state[coef].gear == '0 && state[coef].dwell == '0
+          && state[coef].change_steps == '0 && state[coef].change_net == '0);
 
       a_change_block_bounded :
       assert property (@(posedge clk) disable iff (!active)
-          (state.change_net >= 0 ? state.change_net : -state.change_net) <= (CHANGE_NET_W)'(
-          state.change_steps
-      ));
+          (state[coef].change_net >= 0 ? state[coef].change_net : -state[coef].change_net)
+          <= (CHANGE_NET_W)'(state[coef].change_steps));
 
       // Drops
       a_drop_only_locked :
       assert property (@(posedge clk) disable iff (!active)
-          drop_step |-> state.state == COEF_LOCKED
-          && (CHANGE_COUNT_W + 1)'(state.change_steps) + 1 >= (CHANGE_COUNT_W + 1)'(
+          drop_step[coef] |-> state[coef].state == COEF_LOCKED
+          && (CHANGE_COUNT_W + 1)'(state[coef].change_steps) + 1 >= (CHANGE_COUNT_W + 1)'(
           cfg_change_length
       ));
 
       a_drop_at_gear_zero_acquires :
       assert property (@(posedge clk) disable iff (!active)
-          drop_step && state.gear == '0 |=> state.state == COEF_ACQUIRE && state.alt_run == '0
-          && state.lock_steps == '0 && state.lock_net == '0);
+          drop_step[coef] && state[coef].gear == '0
+          |=> state[coef].state == COEF_ACQUIRE && state[coef].alt_run == '0
+          && state[coef].lock_steps == '0 && state[coef].lock_net == '0);
 
       a_drop_falls_one_gear :
       assert property (@(posedge clk) disable iff (!active)
-          drop_step && state.gear != '0 |=> state.state == COEF_LOCKED && state.dwell == '0
-          && state.gear == $past(
-          coef_state[coef].gear
+          drop_step[coef] && state[coef].gear != '0
+          |=> state[coef].state == COEF_LOCKED && state[coef].dwell == '0
+          && state[coef].gear == $past(
+          state[coef].gear
       ) - GEAR_W'(1));
 
       a_drop_counted :
-      assert property (@(posedge clk) disable iff (!active) drop_step |=> state.drops == (($past(
-          coef_state[coef].drops
+      assert property (@(posedge clk) disable iff (!active)
+          drop_step[coef] |=> state[coef].drops == (($past(
+          state[coef].drops
       ) == '1) ? '1 : $past(
-          coef_state[coef].drops
+          state[coef].drops
       ) + 1'b1));
 
       a_drops_only_rise :
       assert property (@(posedge clk) disable iff (!active)
-          !coef_reset[coef] |=> state.drops >= $past(
-          coef_state[coef].drops
+          !coef_reset[coef] |=> state[coef].drops >= $past(
+          state[coef].drops
       ));
     end
   end
