@@ -1,8 +1,4 @@
 // Estimator checker binding
-// Left out of the Verilator build: under Verilator's random initial state its assertions fire
-// where the loop model and the scoreboard agree bit for bit, and the cause is not found yet.
-// The simulator runs it in every test.
-`ifndef VERILATOR
 bind elb_lms_step elb_lms_step_chk #(
     .VARIANT(VARIANT),
     .VALUE_W(VALUE_W),
@@ -48,4 +44,3 @@ bind elb_lms_step elb_lms_step_chk #(
     .coef_reset        (coef_reset),
     .coef_state        (coef_state)
 );
-`endif

@@ -1,8 +1,4 @@
 // Estimator vote unit checker binding
-// Left out of the Verilator build: under Verilator's random initial state its assertions fire
-// where the loop model and the scoreboard agree bit for bit, and the cause is not found yet.
-// The simulator runs it in every test.
-`ifndef VERILATOR
 bind elb_lms_vote elb_lms_vote_chk #(
     .VARIANT        (VARIANT),
     .SKEW_DECISION_W(SKEW_DECISION_W),
@@ -28,4 +24,3 @@ bind elb_lms_vote elb_lms_vote_chk #(
     .skew_decision       (skew_decision_s4),
     .skew_sum            (skew_sum_q)
 );
-`endif
