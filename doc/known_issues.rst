@@ -119,14 +119,6 @@ Checks not run
        file, and ``c_skew_lock_loss`` was never hit. The line coverage of GO
        alone is 89.4%, and the 90% limit is checked over both variants
        together (90.5%).
-   * - the estimator's vote and step checkers under Verilator
-     - they are left out of the Verilator build. Under Verilator's random
-       initial state the vote checker fired on the first clock edge of some
-       tests and the step checker's dwell assertion (``a_dwell_below_limit``)
-       fired in ``lms_dir_gain`` and ``lms_dir_skew`` (GOS), while the loop
-       model and the scoreboard agreed with the RTL bit for bit in the same
-       runs. The cause is not found yet. The simulator runs both checkers in
-       every test.
 
 Accepted weaknesses
 -------------------

@@ -8,8 +8,10 @@ sample bit for bit, a framing model predicts which blocks reach the stream, and
 a register model predicts every APB response. The same testbench runs in the
 simulator and in Verilator. Bound checker modules in ``rtl/checkers/`` carry
 the concurrent assertions of the units, and they are compiled into every test
-of the simulator. The Verilator build leaves out the two that the known issues
-name.
+in both tools. Verilator reads a signal declared in a generate block from the
+first block's copy inside ``$past``, ``$stable`` and ``$changed`` and in the
+antecedent of ``|=>``, so a property inside a generate loop takes only
+module-level signals, indexed by the loop variable.
 
 Testbench
 ---------
