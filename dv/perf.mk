@@ -18,7 +18,7 @@ TOP_LISTS := $(filter-out $(PERF_LIST),$(TOP_LISTS))
 converge: PERF_TEST := perf_converge
 
 converge:
-	@mkdir -p $(PERF_OUT)/$@ $(PERF_OUT)/dumps
+	@mkdir -p $(PERF_OUT)/$@
 	@grep -E '^$(PERF_TEST)[[:space:]]' $(PERF_LIST) > $(PERF_OUT)/$@/tests.list
 	@$(RUN_TESTS) run --out $(PERF_OUT)/$@/run --jobs $(PERF_JOBS) --timeout $(PERF_TIMEOUT) \
 	  --build-timeout $(PERF_BUILD_TIMEOUT) \

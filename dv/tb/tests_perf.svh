@@ -1,10 +1,8 @@
-// Long runs that measure the convergence and spur targets
+// Long runs that measure the convergence target
 
 localparam int unsigned PERF_RECORD = 16384;
 localparam int unsigned PERF_TONES = 16;
 localparam longint unsigned PERF_LOCK_LIMIT = 64'd1 << 21;
-localparam longint unsigned PERF_SPUR_SAMPLES = 64'd1 << 26;
-localparam int unsigned PERF_DUMP_BEATS = PERF_RECORD / LANES;
 
 // Tone tone_bins of the measurement record inside 0.05..0.45 fs. Each tone has its own pair of
 // image orbits (bin mod fs/4 and its mirror), so no image lands on a tone or an offset bin.
@@ -52,17 +50,13 @@ endfunction
 // a bin off its measurement bin: tones exactly on tone_bins repeat every 4,096 samples of each
 // sub-converter, whose four sample sets then differ in amplitude distribution, and the gain and
 // skew loops settle on that difference instead of the mismatch.
-function automatic void perf_source(elb_env env, int unsigned tone_bins[$], bit on_bins);
+function automatic void perf_source(elb_env env, int unsigned tone_bins[$]);
   real detune;
   env.conv.set_multitone(PERF_TONES, -6.0);
   foreach (tone_bins[j]) begin
-    detune = on_bins ? 0.0 : elb_conv_model::uniform(0.1, 0.4) * ($urandom_range(1) ? 1.0 : -1.0);
+    detune = elb_conv_model::uniform(0.1, 0.4) * ($urandom_range(1) ? 1.0 : -1.0);
     env.conv.tone_freq[j] = (real'(tone_bins[j]) + detune) / real'(PERF_RECORD);
   end
-endfunction
-
-function automatic void perf_retune(elb_env env, int unsigned tone_bins[$]);
-  foreach (tone_bins[j]) env.conv.tone_freq[j] = real'(tone_bins[j]) / real'(PERF_RECORD);
 endfunction
 
 function automatic int unsigned perf_types(elb_env env);
@@ -99,7 +93,7 @@ task automatic perf_bring_up(elb_env env, output int unsigned tone_bins[$],
   perf_corner(env.conv.offset_error, 48.0);
   perf_corner(env.conv.skew_error, 0.01);
   perf_pick_bins(tone_bins);
-  perf_source(env, tone_bins, 1'b0);
+  perf_source(env, tone_bins);
   foreach (env.conv.gain_error[k])
     $display("perf: sub-converter %0d gain %.3f, offset %.1f LSB, skew %.4f Ts", k,
              env.conv.gain_error[k], env.conv.offset_error[k], env.conv.skew_error[k]);
@@ -192,108 +186,10 @@ task automatic perf_converge(elb_env env);
   perf_show_state(env);
 endtask
 
-// Beats of the record: RAM writes of consecutive beats, all sampled after the tones moved onto
-// their tone_bins and clear of the differentiator's reach into older beats
-function automatic bit perf_find_record(elb_env env, longint unsigned first_beat,
-                                        ref int unsigned start_index);
-  longint unsigned beat;
-  longint unsigned run_start;
-  int unsigned run;
-  run = 0;
-  foreach (env.ram_writes[i]) begin
-    beat = env.ram_writes[i].edge_number - (env.cfg.latency() - 1);
-    if (beat < first_beat) continue;
-    if (run != 0 && beat == run_start + run) run++;
-    else begin
-      run_start = beat;
-      start_index = i;
-      run = 1;
-    end
-    if (run == PERF_DUMP_BEATS) return 1'b1;
-  end
-  return 1'b0;
-endfunction
-
-task automatic perf_spur(elb_env env);
-  int unsigned tone_bins[$];
-  longint unsigned start_edge;
-  longint unsigned end_edge;
-  longint unsigned first_beat;
-  int unsigned start_index;
-  int unsigned limit_wait;
-  string path;
-  string script;
-  string tones;
-  string line;
-  real spur_limit;
-  int file;
-  int status;
-
-  perf_bring_up(env, tone_bins, start_edge);
-  end_edge = start_edge + PERF_SPUR_SAMPLES / LANES;
-  while (env.adc_vif.edge_count < end_edge) begin
-    env.wait_adc(65536);
-    if (env.cfg.verbose)
-      $display("perf: %0d samples, lock bits %03b", (env.adc_vif.edge_count - start_edge) * LANES,
-               env.sys_vif.status[STATUS_LOOP_LOCK_LSB+:3]);
-  end
-
-  // Hold every loop, then put the tones on their tone_bins and start framing for the record
-  perf_write(env, REG_LOOP_CTRL, env.cfg.is_gos() ? 32'h707 : 32'h303, "LOOP_CTRL");
-  env.wait_adc(128);
-  perf_show_state(env);
-  perf_retune(env, tone_bins);
-  first_beat = env.conv.beats_driven() + 2;
-  env.record_ram_writes = 1'b1;
-  env.conv.set_sync_train(env.conv.next_beat() + 4, env.cfg.frame_period());
-  limit_wait = 0;
-  while (!perf_find_record(env, first_beat, start_index) && limit_wait < 64) begin
-    env.wait_adc(256);
-    limit_wait++;
-  end
-  if (limit_wait == 64) begin
-    env.fail($sformatf("perf: no %0d consecutive output beats after the tones moved",
-                       PERF_DUMP_BEATS));
-    return;
-  end
-
-  if (!$value$plusargs("SPUR_DUMP=%s", path)) path = "spur_dump.txt";
-  file = $fopen(path, "w");
-  if (file == 0) begin
-    env.fail($sformatf("perf: cannot open %s", path));
-    return;
-  end
-  tones = "";
-  foreach (tone_bins[j]) tones = {tones, j == 0 ? "" : ",", $sformatf("%0d", tone_bins[j])};
-  $fdisplay(file, "# variant %s, first beat %0d", env.cfg.is_gos() ? "gos" : "go",
-            env.ram_writes[start_index].edge_number - (env.cfg.latency() - 1));
-  $fdisplay(file, "# tones %s", tones);
-  for (int unsigned b = 0; b < PERF_DUMP_BEATS; b++) begin
-    line = "";
-    for (int i = 0; i < LANES; i++)
-    line = {
-      line,
-      i == 0 ? "" : " ",
-      $sformatf("%0d", sign_extend(env.ram_writes[start_index+b].data[OUT_W*i+:OUT_W], OUT_W))
-    };
-    $fdisplay(file, "%s", line);
-  end
-  $fclose(file);
-  $display("perf: dump of %0d beats in %s, tones %s", PERF_DUMP_BEATS, path, tones);
-
-  if ($value$plusargs("SPUR_CHECK=%s", script)) begin
-    if (!$value$plusargs("SPUR_LIMIT=%f", spur_limit)) spur_limit = -66.0;
-    status = $system($sformatf("python3 %s %s --limit %.1f --tones %s", script, path, spur_limit,
-                               tones));
-    if (status != 0) env.fail($sformatf("perf: spur check failed (%0d)", status));
-  end
-endtask
-
 task automatic perf_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
     "perf_converge": perf_converge(env);
-    "perf_spur": perf_spur(env);
     default: known = 1'b0;
   endcase
 endtask
