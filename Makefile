@@ -241,18 +241,33 @@ mutant:
 	  if [ $$status = 1 ]; then echo "$(ID) killed"; \
 	  elif [ $$status = 0 ]; then echo "$(ID) survived"; exit 1; else exit $$status; fi
 
-# A row that no test can kill: eqy proves the unit equal with and without the fault
+# A row that no test can kill: eqy proves the unit equal with and without the fault. A row whose
+# test reads 'equiv <unit> whole <variant>...' is proved in one piece by Yosys's equiv passes
+# instead, once per variant named, because eqy's partitioning of that unit does not finish.
 EQUIV_FILES = $(shell grep -v '^//' rtl/elb_tiadc_gos.f) $(MACRO_MODELS)
+EQUIV_SOURCES = sed -e "s|@TOP@|$$unit|g" -e "s|@GOLD@|$(addprefix $(CURDIR)/,$(EQUIV_FILES))|" \
+  -e "s|@GATE@|$(addprefix $(abspath $(BUILD)/mutants/$(ID))/,$(EQUIV_FILES))|"
 
 mutant-equiv:
 	@rm -rf $(BUILD)/mutants/$(ID)/eqy && mkdir -p $(BUILD)/mutants/$(ID)/eqy
-	@sed -e "s|@TOP@|$$(cat $(BUILD)/mutants/$(ID)/equiv.txt)|g" \
-	  -e "s|@GOLD@|$(addprefix $(CURDIR)/,$(EQUIV_FILES))|" \
-	  -e "s|@GATE@|$(addprefix $(abspath $(BUILD)/mutants/$(ID))/,$(EQUIV_FILES))|" \
-	  dv/mutants/equiv.eqy.in > $(BUILD)/mutants/$(ID)/eqy/job.eqy
-	@cd $(BUILD)/mutants/$(ID)/eqy && status=0 && eqy -j $(EQUIV_JOBS) -f job.eqy > eqy.log 2>&1 || status=$$?; \
+	@read -r unit method variants < $(BUILD)/mutants/$(ID)/equiv.txt; cd $(BUILD)/mutants/$(ID)/eqy; \
+	if [ "$$method" = whole ]; then \
+	  [ -n "$$variants" ] || { echo "$(ID): no variant named for the whole-unit proof"; exit 1; }; \
+	  for variant in $$variants; do \
+	    $(EQUIV_SOURCES) -e "s|@PARAMS@|-G VARIANT=elb_pkg::VARIANT_$${variant^^}|" \
+	      $(CURDIR)/dv/mutants/equiv_whole.ys.in > whole-$$variant.ys; \
+	    status=0; yosys -q -l whole-$$variant.log whole-$$variant.ys > /dev/null 2>&1 || status=$$?; \
+	    if [ $$status = 0 ] && grep -Eq 'Of those cells [0-9]+ are proven and 0 are unproven' whole-$$variant.log; then \
+	      echo "$(ID) $$variant: $$(grep -E 'Of those cells' whole-$$variant.log | tail -1 | sed 's/^ *//')"; \
+	    else echo "$(ID) not proved equivalent in $$variant (exit $$status)"; tail -5 whole-$$variant.log; exit 1; fi; \
+	  done; echo "$(ID) proved equivalent"; \
+	else \
+	  [ -z "$$method" ] || { echo "$(ID): unknown proof method '$$method'"; exit 1; }; \
+	  $(EQUIV_SOURCES) $(CURDIR)/dv/mutants/equiv.eqy.in > job.eqy; \
+	  status=0; eqy -j $(EQUIV_JOBS) -f job.eqy > eqy.log 2>&1 || status=$$?; \
 	  if [ $$status = 0 ] && grep -q 'DONE (PASS' eqy.log; then echo "$(ID) proved equivalent"; \
-	  else echo "$(ID) not proved equivalent (exit $$status)"; tail -5 eqy.log; exit 1; fi
+	  else echo "$(ID) not proved equivalent (exit $$status)"; tail -5 eqy.log; exit 1; fi; \
+	fi
 
 # Every row of the mutant table that is not waived must be killed by its test (make mutants, in
 # CI) or proved equivalent (make mutant-proofs, outside CI, because the proofs take minutes each)

@@ -5,7 +5,8 @@ or by a name pattern when none are given), gives each the first fault of a fixed
 set by the row number) and appends the rows to the table. `apply` copies the sources into a
 folder with one row's fault applied and writes that row's catching test as a one-line list. The
 test column reads '<bench> <test> <variant> <seed> [plusargs]', where bench is top or a unit folder,
-or 'equiv <unit>' for a row that no test can kill, whose unit is then proved equal by eqy."""
+or 'equiv <unit> [whole <variant>...]' for a row that no test can kill, whose unit is then proved
+equal by eqy, or in one piece per variant by Yosys's equiv passes."""
 import argparse
 import csv
 import hashlib
