@@ -69,12 +69,15 @@ $(BUILD)/elab/%.log: FORCE
 # again from a random initial state. The Verilator build counts lines, branches and cover points
 # (dv/coverage.vlt leaves out the testbench, the macro model and the checkers' lines), and every
 # run writes its own data file, which make coverage reads. The testbench is thus built once per
-# variant. The plain build serves the long runs of dv/perf.mk.
+# variant. The plain build serves the long runs of dv/perf.mk. Every C++ file is compiled on its
+# own (--output-groups 0), so the make jobs share them out, and dv/verilator.mk takes the
+# testbench's initial block down to -O0. The coverage build compiles at -O1, which takes far less
+# time than the default -Os.
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
-  -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
+  --output-groups 0 -MAKEFLAGS "-f $(abspath dv/verilator.mk)" -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
 VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+1000 {plusargs}
 VERILATOR_FAIL_RE = %(Error|Fatal)
-VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt
+VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
 TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
 VERILATOR_BUILD_TIMEOUT ?= 3600
