@@ -9,7 +9,7 @@ VARIANTS := gos go
 BUILD := build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
-VERILATOR_JOBS ?= 4
+VERILATOR_JOBS ?= $(JOBS)
 EQUIV_JOBS ?= 4
 
 MACROS := RM_IHPSG13_2P_64x32_c2
@@ -72,7 +72,7 @@ $(BUILD)/elab/%.log: FORCE
 # variant. The plain build serves the long runs of dv/perf.mk. Every C++ file is compiled on its
 # own (--output-groups 0), so the make jobs share them out, and dv/verilator.mk takes the
 # testbench's initial block down to -O0. The coverage build compiles at -O1, which takes far less
-# time than the default -Os.
+# time than the default -Os, and the tests took no more CPU time on it.
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
   --output-groups 0 -MAKEFLAGS "-f $(abspath dv/verilator.mk)" -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
 VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+1000 {plusargs}
@@ -287,8 +287,8 @@ mutants mutant-proofs:
 
 # CI: lint, elab, both halves of the tests, coverage, mutants and formal. Two chains run side by
 # side: the Verilator builds and runs, then coverage, on one, and the simulator's steps on the
-# other, which use few cores while the builds are compiling. Each step's log goes to build/ci/,
-# and the logs and the wall time of every step are printed at the end. Any failed step fails CI.
+# other. Each step's log goes to build/ci/, and the logs and the wall time of every step are
+# printed at the end. Any failed step fails CI.
 CI_DIR := $(BUILD)/ci
 CI_STEPS := lint elab test-sim test-verilator test coverage mutants formal
 

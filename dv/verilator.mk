@@ -1,9 +1,9 @@
 # Added to the makefile of each Verilator build of the testbench (make test, make converge)
 
-# The testbench's initial block, with every test task inlined into it, becomes one coroutine of
-# some 50,000 lines that Verilator cannot split, and gcc took over 30 minutes on it at -Os and over
-# 20 at -O1. Files well over the split size hold such a function only, so we compile them at -O0,
-# which takes about 3 minutes and leaves the RTL's code at the build's own level. Such a file
+# The testbench's initial block, with every test task inlined into it, becomes coroutines of
+# 50,000 lines and more that Verilator cannot split. gcc took over 30 minutes on them at -Os and
+# over 20 at -O1. Files well over the split size hold only such functions, so we compile them at
+# -O0, which takes a few minutes and leaves the RTL's code at the build's own level. Such a file
 # cannot use the precompiled header of the other files, whose options differ.
 TB_COROUTINE_OBJS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '$(VM_PREFIX)___024root__*.cpp' \
   ! -name '*__Slow*' -size +3M))
