@@ -9,7 +9,7 @@ VARIANTS := gos go
 BUILD := build
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
-VERILATOR_JOBS ?= $(JOBS)
+VERILATOR_JOBS ?= 4
 EQUIV_JOBS ?= 4
 
 MACROS := RM_IHPSG13_2P_64x32_c2
