@@ -70,12 +70,15 @@ $(BUILD)/elab/%.log: FORCE
 # again from a random initial state. The Verilator build counts lines, branches and cover points
 # (dv/coverage.vlt leaves out the testbench, the macro model and the checkers' lines), and every
 # run writes its own data file, which make coverage reads. The testbench is thus built once per
-# variant. The plain build serves the long runs of dv/perf.mk.
+# variant. The plain build serves the long runs of dv/perf.mk. Every C++ file is compiled on its
+# own (--output-groups 0), so the make jobs share them out, and dv/verilator.mk takes the
+# testbench's initial block down to -O0. The coverage build compiles at -O1, which takes far less
+# time than the default -Os, and the tests took no more CPU time on it.
 VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
-  -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
+  --output-groups 0 -MAKEFLAGS "-f $(abspath dv/verilator.mk)" -GVARIANT={variant} -f {files} --top-module {top} -Mdir {build}/obj -o sim
 VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+1000 {plusargs}
 VERILATOR_FAIL_RE = %(Error|Fatal)
-VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt
+VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
 TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
 VERILATOR_BUILD_TIMEOUT ?= 3600
@@ -242,18 +245,33 @@ mutant:
 	  if [ $$status = 1 ]; then echo "$(ID) killed"; \
 	  elif [ $$status = 0 ]; then echo "$(ID) survived"; exit 1; else exit $$status; fi
 
-# A row that no test can kill: eqy proves the unit equal with and without the fault
+# A row that no test can kill: eqy proves the unit equal with and without the fault. A row whose
+# test reads 'equiv <unit> whole <variant>...' is proved in one piece by Yosys's equiv passes
+# instead, once per variant named, because eqy's partitioning of that unit does not finish.
 EQUIV_FILES = $(shell grep -v '^//' rtl/elb_tiadc_gos.f) $(MACRO_MODELS)
+EQUIV_SOURCES = sed -e "s|@TOP@|$$unit|g" -e "s|@GOLD@|$(addprefix $(CURDIR)/,$(EQUIV_FILES))|" \
+  -e "s|@GATE@|$(addprefix $(abspath $(BUILD)/mutants/$(ID))/,$(EQUIV_FILES))|"
 
 mutant-equiv:
 	@rm -rf $(BUILD)/mutants/$(ID)/eqy && mkdir -p $(BUILD)/mutants/$(ID)/eqy
-	@sed -e "s|@TOP@|$$(cat $(BUILD)/mutants/$(ID)/equiv.txt)|g" \
-	  -e "s|@GOLD@|$(addprefix $(CURDIR)/,$(EQUIV_FILES))|" \
-	  -e "s|@GATE@|$(addprefix $(abspath $(BUILD)/mutants/$(ID))/,$(EQUIV_FILES))|" \
-	  dv/mutants/equiv.eqy.in > $(BUILD)/mutants/$(ID)/eqy/job.eqy
-	@cd $(BUILD)/mutants/$(ID)/eqy && status=0 && eqy -j $(EQUIV_JOBS) -f job.eqy > eqy.log 2>&1 || status=$$?; \
+	@read -r unit method variants < $(BUILD)/mutants/$(ID)/equiv.txt; cd $(BUILD)/mutants/$(ID)/eqy; \
+	if [ "$$method" = whole ]; then \
+	  [ -n "$$variants" ] || { echo "$(ID): no variant named for the whole-unit proof"; exit 1; }; \
+	  for variant in $$variants; do \
+	    $(EQUIV_SOURCES) -e "s|@PARAMS@|-G VARIANT=elb_pkg::VARIANT_$${variant^^}|" \
+	      $(CURDIR)/dv/mutants/equiv_whole.ys.in > whole-$$variant.ys; \
+	    status=0; yosys -q -l whole-$$variant.log whole-$$variant.ys > /dev/null 2>&1 || status=$$?; \
+	    if [ $$status = 0 ] && grep -Eq 'Of those cells [0-9]+ are proven and 0 are unproven' whole-$$variant.log; then \
+	      echo "$(ID) $$variant: $$(grep -E 'Of those cells' whole-$$variant.log | tail -1 | sed 's/^ *//')"; \
+	    else echo "$(ID) not proved equivalent in $$variant (exit $$status)"; tail -5 whole-$$variant.log; exit 1; fi; \
+	  done; echo "$(ID) proved equivalent"; \
+	else \
+	  [ -z "$$method" ] || { echo "$(ID): unknown proof method '$$method'"; exit 1; }; \
+	  $(EQUIV_SOURCES) $(CURDIR)/dv/mutants/equiv.eqy.in > job.eqy; \
+	  status=0; eqy -j $(EQUIV_JOBS) -f job.eqy > eqy.log 2>&1 || status=$$?; \
 	  if [ $$status = 0 ] && grep -q 'DONE (PASS' eqy.log; then echo "$(ID) proved equivalent"; \
-	  else echo "$(ID) not proved equivalent (exit $$status)"; tail -5 eqy.log; exit 1; fi
+	  else echo "$(ID) not proved equivalent (exit $$status)"; tail -5 eqy.log; exit 1; fi; \
+	fi
 
 # Every row of the mutant table that is not waived must be killed by its test (make mutants, in
 # CI) or proved equivalent (make mutant-proofs, outside CI, because the proofs take minutes each)
@@ -270,8 +288,8 @@ mutants mutant-proofs:
 
 # CI: lint, elab, both halves of the tests, coverage, mutants and formal. Two chains run side by
 # side: the Verilator builds and runs, then coverage, on one, and the simulator's steps on the
-# other, which use few cores while the builds are compiling. Each step's log goes to build/ci/,
-# and the logs and the wall time of every step are printed at the end. Any failed step fails CI.
+# other. Each step's log goes to build/ci/, and the logs and the wall time of every step are
+# printed at the end. Any failed step fails CI.
 CI_DIR := $(BUILD)/ci
 CI_STEPS := lint elab test-sim test-verilator test coverage mutants formal
 
