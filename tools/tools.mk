@@ -24,6 +24,12 @@ ELAB_FAIL_RE = ^ERROR:
 # Synthesis, settings passed to the script through the environment (see tools/synth.tcl)
 SYN_RUN = $(SYNTHESIS) tools/synth.tcl
 
+# Timing of a synthesized netlist before layout, settings passed through the environment: setup at
+# one corner by synthesis with its own wire estimate, and hold at both corners by the router's
+# timer (syn/hold_corners.tcl), since synthesis times no hold.
+SETUP_CORNER_RUN = $(SYNTHESIS) tools/setup_corner.tcl
+HOLD_CORNERS_RUN = $(LAYOUT) -no_init -no_splash -exit syn/hold_corners.tcl
+
 TOOL_VERSIONS = $(SIMULATOR) --version; $(SYNTHESIS) --version | head -1; $(LAYOUT) --version; $(EQUIVALENCE) --version
 
 # Layout: the OpenROAD flow's own Makefile in $(FLOW_HOME), with the router as its OpenROAD. The
