@@ -123,8 +123,8 @@ SYN_INPUTS := $(wildcard rtl/*.sv rtl/*.f) $(SYN_SDC) syn/synth.mk syn/tmr_count
 
 synth: $(VARIANTS:%=synth-%)
 
-synth-%: $(BUILD)/synth/%/tmr.txt
-	@cat $(BUILD)/synth/$*/tmr.txt $(BUILD)/synth/$*/report.txt
+synth-%: $(BUILD)/synth/%/tmr.txt $(BUILD)/synth/%/corners.txt
+	@cat $(BUILD)/synth/$*/tmr.txt $(BUILD)/synth/$*/report.txt $(BUILD)/synth/$*/corners.txt
 
 # Synthesis of variant $(1) into folder $(2), with the inner stages in folder $(3) and the nets of
 # $(4) kept by name, if given
@@ -133,7 +133,7 @@ SYN_VARIANT = SYN_TOP=elb_tiadc_$(1) SYN_FILELIST=rtl/elb_tiadc_$(1).f SYN_OUT=$
   SYN_SDC=$(SYN_SDC) SYN_CLOCKS="$(SYN_CLOCKS)" SYN_RESETS="$(SYN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
   SYN_KEEP_NETS="$(4)" SYN_STAGES=$(3) $(SYN_RUN) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 
-.PRECIOUS: $(BUILD)/synth/%/tmr.txt
+.PRECIOUS: $(BUILD)/synth/%/tmr.txt $(BUILD)/synth/%/corners.txt
 
 # A netlist equal to the one before keeps its time stamp, so the layout is not run again for it
 $(BUILD)/synth/%/tmr.txt: $(SYN_INPUTS)
@@ -144,6 +144,22 @@ $(BUILD)/synth/%/tmr.txt: $(SYN_INPUTS)
 	@if cmp -s $(@D)/previous.v $(@D)/elb_tiadc_$*.v; then touch -r $(@D)/previous.v $(@D)/elb_tiadc_$*.v; \
 	  echo "synth-$*: netlist unchanged"; fi; rm -f $(@D)/previous.v
 	python3 syn/tmr_count.py $(@D)/elb_tiadc_$*.v --top elb_tiadc_$* > $@.tmp
+	mv $@.tmp $@
+
+# Worst setup and hold slack at both corners before layout, with ideal clocks. Setup uses the wire
+# estimate of synthesis, hold no wires at all, so both are only indicative and the layout decides.
+TIMING_VARIANT = TIMING_TOP=elb_tiadc_$* TIMING_NETLIST=$(@D)/elb_tiadc_$*.v TIMING_SDC=$(SYN_SDC) \
+  SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" SYN_CLOCKS="$(SYN_CLOCKS)" TIMING_REPORT=$@.tmp
+
+$(BUILD)/synth/%/corners.txt: $(BUILD)/synth/%/tmr.txt syn/hold_corners.tcl tools/setup_corner.tcl
+	@rm -f $@ $@.tmp
+	$(TIMING_VARIANT) TIMING_CORNER=slow TIMING_LIBS="$(TIMING_SLOW_LIBS)" $(SETUP_CORNER_RUN) \
+	  > $(@D)/setup_slow.log 2>&1 || { tail -20 $(@D)/setup_slow.log; exit 1; }
+	$(TIMING_VARIANT) TIMING_CORNER=fast TIMING_LIBS="$(TIMING_FAST_LIBS)" $(SETUP_CORNER_RUN) \
+	  > $(@D)/setup_fast.log 2>&1 || { tail -20 $(@D)/setup_fast.log; exit 1; }
+	$(TIMING_VARIANT) TIMING_SLOW_LIBS="$(TIMING_SLOW_LIBS)" TIMING_FAST_LIBS="$(TIMING_FAST_LIBS)" \
+	  $(HOLD_CORNERS_RUN) > $(@D)/hold.log 2>&1 || { tail -20 $(@D)/hold.log; exit 1; }
+	@test $$(grep -c ' worst slack ' $@.tmp) = 8 || { echo "$@: expected 8 slack lines"; cat $@.tmp; exit 1; }
 	mv $@.tmp $@
 
 # Layout of each variant by the router under the OpenROAD flow (syn/pnr/), then its checks: every

@@ -12,6 +12,11 @@ SYN_CLOCKS = adc_clk sys_clk
 SYN_RESETS = adc_rst_n sys_rst_n
 SYN_THREADS ?= 2
 
+# Both corners of the layout, for timing the synthesized netlist before layout
+TIMING_SLOW_LIBS = $(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)
+TIMING_FAST_LIBS = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib \
+  $(IHP_REF)/sg13g2_sram/lib/$(SRAM)_fast_1p32V_m55C.lib
+
 # The gate-level bench reads the store's write port and the monitor's gate and events, as the RTL
 # bench does, so its netlist is built with these nets kept by name. The netlist of make synth is
 # built without, because kept nets get no buffers and the store's write port reaches every copy.
