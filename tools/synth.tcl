@@ -56,10 +56,11 @@ set synth_options {}
 if {[info exists ::env(SYN_STAGES)] && [string trim $::env(SYN_STAGES)] ne ""} {
   lappend synth_options -stages $::env(SYN_STAGES)
 }
-# Aim 3% inside each period. The build is otherwise just fast enough by its own layout
+# Aim 5% inside each period. The build is otherwise just fast enough by its own layout
 # estimate, while report_checks times the fan-out trees that layout will size at their
-# smallest cells, so without room the reports show a few paths a little late.
-set_layout_estimate -figures {aim 0.97}
+# smallest cells, so without room the reports show a few paths late. At 3% a one-line RTL
+# change moved the reported slack by 0.3 ns.
+set_layout_estimate -figures {aim 0.95}
 synthesize {*}$synth_options
 write_netlist $out/$top.v
 
