@@ -169,13 +169,13 @@ Accepted weaknesses
        reset is a real overflow, and its alarm reaches the system side after
        the reset. The margin of one extra block for the pointer synchronizers
        is a judgement of the testbench.
-   * - mutant row M055 is neither killed nor proved
+   * - mutant row M055 is proved by Yosys's equivalence passes, not by eqy
      - it ties the unused step shift of g_0, s_0 (and of GO's skew
-       coefficients) to ones. Those coefficients take their step from the
-       centring path and have no decision slot, so no test can see it, but
-       eqy on ``elb_lms_step`` was still partitioning after 15 minutes. The
-       row is not waived, and ``make mutant-proofs`` fails on it until a
-       cheaper proof is set up.
+       coefficients) to ones, which no test can see. eqy's partitioning of
+       ``elb_lms_step`` did not finish in 15 minutes, so ``make
+       mutant-proofs`` proves the flattened unit in one piece per variant
+       with ``equiv_make``, ``equiv_simple`` and ``equiv_induct``, the
+       passes that eqy itself runs on each partition.
    * - mutant rows M020 and M042 are waived, and at most two may be
      - M042 changes a reset value that is overwritten on the first clock and
        never read before that. eqy proves partitions from any state, so it

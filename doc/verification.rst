@@ -327,7 +327,8 @@ without failing the target.
    * - long runs
      - ``perf_converge``
      - ``make converge`` in Verilator, outside CI: lock times on four seeds
-       per variant in the class testbench
+       per variant in the class testbench (DR-2). The spur figure comes from
+       ``make spurs``
 
 Coverage
 --------
@@ -617,7 +618,9 @@ scrubber and the estimator. The table gives each row's disposition.
 
 A row that no test can kill names ``equiv`` and its unit in the test column,
 and ``make mutant-proofs`` proves the unit equal with and without the fault by
-eqy, outside CI because each proof takes minutes.
+eqy, outside CI because each proof takes minutes. A row whose unit eqy cannot
+partition in time names ``whole`` and its variants, and is proved in one piece
+per variant by Yosys's equivalence passes (M055).
 
 M031 changes the reset value of the aligner's agreement count, which shows in
 ``FRAME_STATUS`` for one cycle after reset. ``a_count_search`` in
