@@ -140,7 +140,7 @@ skew).
 | At least 90% of lines and branches, checked over both variants together (90.5% and 95.3%) | lines 91.5%, branches 96.0% | lines 89.4%, branches 94.4% | `make coverage` |
 | Every cover point of the verification plan hit | **missed**: 59 of 60 over both variants, `c_skew_lock_loss` not hit (a line of `lms_apb_restart` per loop type was added for it since) | counted over both variants | `make coverage` |
 | Every proof passes, with its kind and depth in `doc/verification.rst` | 12 of 12 (unit harnesses, one run for both variants): TMR vote, store, scrubber and step engine complete, FIFO and bridge bounded, four cover runs | one run for both variants | `make formal` |
-| Every mutant row killed or proved equivalent, at most two waived | **missed**: 48 rows, 42 killed, 3 proved (M036, M046, M053), M055 not proved, 2 waived (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
+| Every mutant row killed or proved equivalent, at most two waived | 48 rows: 42 killed by their tests, 4 proved equivalent (M036, M046 and M053 by eqy, M055 by a whole-unit proof of `elb_lms_step` in each variant), 2 waived with their reasons (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
 | CI within half an hour | **missed**: 65 minutes | one run for both variants | `make ci` |
 
 The spur figure is read from one 16,384-point record of the frozen loops.
