@@ -34,15 +34,6 @@ Targets missed
        record's noise floor at the image bins is already -69.5 to -71.7 dBc.
        Meeting the target needs a change of the skew decision or of the
        reference rule for s_0, not of the defaults.
-   * - no negative setup slack in the synthesis report
-     - missed by 0.09 ns at ``adc_clk`` in both variants (``make synth``),
-       on paths from the estimator's coefficient state machines into their
-       own state and the step sequencer, after two attempts: the first
-       synthesis of the redesigned estimator missed by 0.71 ns (GOS) and 0.47
-       ns (GO), and shortening the drop and lock checks of the coefficient
-       state brought that to 0.09 ns. The layout meets both clocks at both
-       corners, with 3.62 ns of setup slack at ``adc_clk`` in GOS at the slow
-       corner (``make pnr``).
    * - re-convergence within 2^27 samples after a step change of the
        mismatch
      - missed for gain. A +0.5% gain step after settling is under what the
@@ -70,17 +61,15 @@ Checks not run
        A block released at the fill level before its last beat is written is
        not reached by any of them, since it needs a write side slower than the
        read side. Resets in mid-traffic are not part of the proofs.
-   * - equivalence of the routed GOS netlist
-     - not run. ``make equiv`` proved both synthesized netlists and the
-       routed GO netlist equal to the RTL of this release, and the routed
-       GOS proof did not fit in the time left after its layout.
    * - sign-off DRC and LVS of the layout
      - not yet set up. ``make pnr`` checks routing, the router's DRC count
        and setup and hold slack at both corners only.
-   * - hold slack and the fast corner before layout
-     - not reported. ``make synth`` times setup at the slow corner with
-       ideal clocks, where hold says little, and ``make pnr`` reports setup
-       and hold at both corners after layout.
+   * - hold slack before layout
+     - reported but not a check. ``make synth`` times hold on the
+       synthesized netlist with ideal clocks, no wires and no hold repair,
+       and finds up to 0.69 ns of negative hold slack at SRAM data and
+       address pins and at outputs. The layout repairs hold, and ``make pnr``
+       checks setup and hold at both corners.
    * - review rows with no covering test
      - LR-12, LR-13, RR-9 and RR-11 are accepted weaknesses listed below
        that no test provokes, and RR-13 was a correction of the text. RR-8

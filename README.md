@@ -123,17 +123,17 @@ skew).
 | Every protected word scrubbed within 256 cycles, worst time from an upset to agreeing copies | 37 cycles over 108 upsets | 37 cycles over 84 upsets | `make test` (`scrub_single`) |
 | Re-convergence within 2^27 samples (104.9 ms) after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual, 4 seeds | **missed** for gain: gain back on 1 of 4 seeds (75.9 ms), skew back on 4 of 4 (8.8 to 55.1 ms) | **missed**: gain back on none of 4 seeds | `make reconverge SPUR_SEEDS=4` |
 | The same re-convergence in the loop model, 8 seeds | gain not back on 6 seeds and skew on 1 seed, 2^27 samples after the step | gain not back on 8 seeds | `make loop-model` |
-| No negative setup slack before layout, slow corner (1.08 V, 125 °C), `adc_clk` 80 MHz / `sys_clk` 96 MHz | **missed**: -0.09 ns / +0.77 ns | **missed**: -0.09 ns / +1.00 ns | `make synth` |
-| No negative hold slack before layout, and the fast corner before layout | not reported | not reported | `make synth` |
-| No negative setup / hold slack after layout, slow corner, `adc_clk` | +3.62 / +0.21 ns | +4.23 / +0.27 ns | `make pnr` |
-| The same, slow corner, `sys_clk` | +1.79 / +0.40 ns | +2.48 / +0.32 ns | `make pnr` |
-| The same, fast corner (1.32 V, -40 °C), `adc_clk` | +8.60 / +0.13 ns | +8.67 / +0.16 ns | `make pnr` |
-| The same, fast corner, `sys_clk` | +3.18 / +0.20 ns | +3.47 / +0.20 ns | `make pnr` |
-| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (43.6%) | 0 unrouted, 0 violations (40.1%) | `make pnr` |
-| Cells and area after synthesis, with the macros | 197,492 cells, 3.09 mm² | 77,445 cells, 1.56 mm² | `make synth` |
+| No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis | slow +0.21 / +1.40 ns, fast +7.36 / +3.03 ns | slow +0.20 / +1.20 ns, fast +7.40 / +2.95 ns | `make synth` |
+| Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.69 / -0.06 ns, fast -0.25 / -0.10 ns | slow -0.69 / -0.24 ns, fast -0.25 / -0.10 ns | `make synth` |
+| No negative setup / hold slack after layout, slow corner, `adc_clk` | +3.63 / +0.13 ns | +4.22 / +0.25 ns | `make pnr` |
+| The same, slow corner, `sys_clk` | +2.34 / +0.38 ns | +2.34 / +0.32 ns | `make pnr` |
+| The same, fast corner, `adc_clk` | +8.55 / +0.13 ns | +8.66 / +0.15 ns | `make pnr` |
+| The same, fast corner, `sys_clk` | +3.41 / +0.20 ns | +3.41 / +0.20 ns | `make pnr` |
+| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (43.6%) | 0 unrouted, 0 violations (40.0%) | `make pnr` |
+| Cells and area after synthesis, with the macros | 197,664 cells, 3.10 mm² | 78,010 cells, 1.56 mm² | `make synth` |
 | Every triplicated register kept as three copies | 228 registers (7,743 flops) | 206 registers (6,231 flops) | `make synth` |
 | Synthesized netlist proved equal to the RTL | proved | proved | `make equiv` |
-| Routed netlist proved equal to the RTL | **not run** | proved | `make equiv EQ_NETLIST=routed` |
+| Routed netlist proved equal to the RTL | proved | proved | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass | pass | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
 | Every test line passes, in the simulator and in Verilator (218 runs over both variants, Verilator without two estimator checkers) | pass | pass | `make test` |
