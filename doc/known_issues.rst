@@ -91,23 +91,16 @@ Checks not run
        spurs`` on 8 seeds per variant, and the CI test ``lms_converge``
        checks lock within 2^21 samples on two seeds per variant.
    * - CI time
-     - the aim of half an hour is not shown. The last full ``make ci`` ran on
-       an 8-core machine shared with layout and gate-level runs (load 30 to
-       70) and took 65 minutes, almost all of it in the Verilator chain: the
-       two coverage builds of the testbench took about 45 minutes, with two
-       C++ files of each compiling for over 30 minutes at -Os, and the 217
-       Verilator runs 20 minutes. The simulator chain (lint, elab, 217
-       simulator runs, 42 mutants, 12 proofs) took 32 minutes beside it.
-   * - coverage figures and cover points
-     - the README's figures come from that run, which was one commit
-       before the estimator's vote and step checkers left the Verilator
-       build and before ``lms_apb_restart`` got a line per loop type. Its
-       ``make coverage`` failed on three counts that these commits address:
-       two constant functions named in the exclusions no longer existed, one
-       test (``lms_drop`` GO) stopped in the step checker and left no data
-       file, and ``c_skew_lock_loss`` was never hit. The line coverage of GO
-       alone is 89.4%, and the 90% limit is checked over both variants
-       together (90.5%).
+     - the aim of half an hour is missed by a little. The last ``.ci/run`` in
+       a clean clone took 32.6 minutes on an 8-core machine that was also
+       running a layout DRC check: the Verilator chain (two coverage builds
+       of the testbench side by side in 17 minutes, then 307 runs) took 32.6
+       minutes, and the simulator chain (lint, elaboration, 307 simulator
+       runs, 42 mutants and 12 proofs) 16.5 minutes beside it.
+   * - line coverage of GO alone
+     - 89.6%, under 90%. ``make coverage`` checks the limit over both
+       variants together (90.8% of lines, 95.2% of branches), because the
+       two share most of their RTL.
 
 Accepted weaknesses
 -------------------

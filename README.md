@@ -136,12 +136,12 @@ skew).
 | Routed netlist proved equal to the RTL | proved | proved | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass | pass | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
-| Every test line passes, in the simulator and in Verilator (218 runs over both variants, Verilator without two estimator checkers) | pass | pass | `make test` |
-| At least 90% of lines and branches, checked over both variants together (90.5% and 95.3%) | lines 91.5%, branches 96.0% | lines 89.4%, branches 94.4% | `make coverage` |
-| Every cover point of the verification plan hit | **missed**: 59 of 60 over both variants, `c_skew_lock_loss` not hit (a line of `lms_apb_restart` per loop type was added for it since) | counted over both variants | `make coverage` |
+| Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (307 lines over both variants, 614 runs) | pass | pass | `make test` |
+| At least 90% of lines and branches, checked over both variants together (90.8% and 95.2%) | lines 91.8%, branches 95.9% | lines 89.6%, branches 94.3% | `make coverage` |
+| Every cover point of the verification plan hit | 60 of 60, counted over both variants | counted over both variants | `make coverage` |
 | Every proof passes, with its kind and depth in `doc/verification.rst` | 12 of 12 (unit harnesses, one run for both variants): TMR vote, store, scrubber and step engine complete, FIFO and bridge bounded, four cover runs | one run for both variants | `make formal` |
 | Every mutant row killed or proved equivalent, at most two waived | 48 rows: 42 killed by their tests, 4 proved equivalent (M036, M046 and M053 by eqy, M055 by a whole-unit proof of `elb_lms_step` in each variant), 2 waived with their reasons (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
-| CI within half an hour | **missed**: 65 minutes | one run for both variants | `make ci` |
+| CI within half an hour | **missed**: 32.6 minutes for `.ci/run` in a clean clone on 8 cores shared with a layout DRC run | one run for both variants | `make ci` |
 
 The spur figure is read from one 16,384-point record of the frozen loops.
 With no mismatch at all, the worst image bin of such a record already reads
