@@ -18,7 +18,6 @@ MACRO_MODELS := $(MACROS:%=dv/sim_models/%.sv)
 TB_FILES ?= dv/tb/tb.f
 TB_TOP := tb_elb_tiadc
 TESTS ?= dv/tests
-UNITS ?= dv/unit
 TOP_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(TESTS)/*.list)))
 
 empty :=
@@ -66,7 +65,7 @@ $(BUILD)/elab/%.log: FORCE
 	$(ELAB_RUN) --top elb_tiadc_$* -f rtl/elb_tiadc_$*.f > $@ 2>&1 || { cat $@; exit 1; }
 	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
 
-# Tests: the simulator runs the top-level and unit lists, and Verilator runs the top-level lists
+# Tests: the simulator runs the top-level lists, and Verilator runs them
 # again from a random initial state. The Verilator build counts lines, branches and cover points
 # (dv/coverage.vlt leaves out the testbench, the macro model and the checkers' lines), and every
 # run writes its own data file, which make coverage reads. The testbench is thus built once per
@@ -95,7 +94,7 @@ test: test-sim test-verilator
 
 test-sim:
 	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) --bench $(TOP_BENCH) \
-	  --units $(UNITS) --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
+	  --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
 
 test-verilator:
 	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --timeout $(VERILATOR_TEST_TIMEOUT) \

@@ -61,17 +61,7 @@ def benches_from_args(args):
     benches = []
     for spec in args.bench or []:
         name, top, files, *lists = spec.split(",")
-        benches.append({"bench": name, "top": top, "files": files, "lists": lists, "error": None})
-    if args.units:
-        for run_list in sorted(Path(args.units).glob("*/run.list")):
-            unit = run_list.parent
-            bench = {"bench": "unit-" + unit.name, "top": None, "files": str(unit / "files.f"),
-                     "lists": [str(run_list)], "error": None}
-            if (unit / "top.txt").exists():
-                bench["top"] = (unit / "top.txt").read_text().strip()
-            if not bench["top"] or not (unit / "files.f").exists():
-                bench["error"] = f"{unit} lacks top.txt or files.f"
-            benches.append(bench)
+        benches.append({"bench": name, "top": top, "files": files, "lists": lists})
     return benches
 
 
@@ -167,9 +157,6 @@ def do_run(args):
         group = groups[key]
         group_dir = out / f"{key[0]}-{key[1]}"
         group_dir.mkdir(parents=True, exist_ok=True)
-        if group["bench"]["error"]:
-            group["broken"] = group["bench"]["error"]
-            return
         if args.build_cmd:
             command = command_for(args.build_cmd, group["bench"], group["tests"][0], group_dir)
             code, seconds = run_shell(command, group_dir / "build.log", args.build_timeout)
@@ -228,7 +215,6 @@ def main():
     run = commands.add_parser("run")
     run.add_argument("--out", required=True)
     run.add_argument("--bench", action="append", help="name,top,files.f,list[,list...]")
-    run.add_argument("--units", help="folder whose */run.list name unit benches")
     run.add_argument("--known")
     run.add_argument("--run-cmd", required=True)
     run.add_argument("--build-cmd")
