@@ -31,7 +31,7 @@ include dv/perf.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test coverage synth pnr gls equiv mutant mutant-equiv mutants mutant-proofs tools-check clean
+.PHONY: ci lint elab test coverage synth pnr drc gls equiv mutant mutant-equiv mutants mutant-proofs tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
@@ -187,6 +187,24 @@ pnr-%: $(BUILD)/synth/%/tmr.txt
 	  RUN_LOG_NAME_STEM=pnr_check > $(BUILD)/pnr/$*/check.log 2>&1 || true
 	@cat $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt
 	@tail -1 $(BUILD)/pnr/$*/reports/ihp-sg13g2/elb_tiadc_$*/base/pnr_check.txt | grep -qx 'pnr check: pass'
+
+# Sign-off DRC of each variant's routed layout with the kit's KLayout deck, not in CI. The density
+# rules are left out because the flow adds no metal fill. Only a run that ends clean passes. We run
+# one job, because with more each rule table reads and derives the whole layout again.
+DRC_JOBS ?= 1
+DRC_OPTIONS ?= --no_density
+DRC_DECK = $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py
+
+drc: $(VARIANTS:%=drc-%)
+
+drc-%:
+	@test -f $(PNR_RESULTS)/6_final.gds || { echo "drc-$*: no routed layout, run make pnr-$* first"; exit 1; }
+	@rm -rf $(BUILD)/drc/$* && mkdir -p $(BUILD)/drc/$*
+	python3 $(DRC_DECK) --path=$(abspath $(PNR_RESULTS))/6_final.gds --topcell=elb_tiadc_$* \
+	  --run_dir=$(abspath $(BUILD)/drc/$*) --mp=$(DRC_JOBS) $(DRC_OPTIONS) > $(BUILD)/drc/$*/drc.log 2>&1 \
+	  || { grep -E 'ERROR|Violated' $(BUILD)/drc/$*/drc.log; echo "drc-$*: not clean"; exit 1; }
+	@grep -q 'No DRC violations detected' $(BUILD)/drc/$*/drc.log || { echo "drc-$*: no verdict in drc.log"; exit 1; }
+	@echo "drc-$*: clean"
 
 # Gate-level simulation of each variant's synthesized netlist, not in CI: one top-level test
 # (GLS_TEST, GLS_SEED) with the kit's cell models and no timing, from unknown values. Synthesis
