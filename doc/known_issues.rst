@@ -62,8 +62,13 @@ Checks not run
        not reached by any of them, since it needs a write side slower than the
        read side. Resets in mid-traffic are not part of the proofs.
    * - sign-off DRC and LVS of the layout
-     - not yet set up. ``make pnr`` checks routing, the router's DRC count
-       and setup and hold slack at both corners only.
+     - not run to the end. ``make drc`` runs the kit's KLayout deck on a
+       routed layout, without the density rules because the flow adds no
+       metal fill. A run on GO was stopped after 43 minutes at about 54 of
+       100 rules with one job (with more jobs each rule table reads the
+       whole layout again). GOS and LVS were not run. ``make pnr`` checks
+       routing, the router's DRC count and setup and hold slack at both
+       corners.
    * - hold slack before layout
      - reported but not a check. ``make synth`` times hold on the
        synthesized netlist with ideal clocks, no wires and no hold repair,

@@ -88,6 +88,7 @@ needs `FLOW_HOME` set to the flow folder of OpenROAD-flow-scripts.
 | `make pnr` | layout of each variant whole and at full size, from one config (`syn/pnr/`) and one SDC (`syn/elb_tiadc.sdc`) |
 | `make equiv` | proves each netlist equal to its RTL (`EQ_NETLIST=routed` for the routed one) |
 | `make gls` | one top-level test on each synthesized netlist, started from X |
+| `make drc` | sign-off DRC of each routed layout with the kit's KLayout deck, density rules left out (no run has finished yet, see the known issues) |
 | `make converge` | the long convergence runs of `dv/tests/perf.list` in the class testbench |
 | `make spurs`, `make reconverge` | the real top level in a C++ harness for 2^28 samples or more: the spur figure, and the re-convergence after a step change of the mismatch |
 | `make loop-model` | the NumPy loop model on 8 seeds per variant |
