@@ -240,6 +240,13 @@ is large enough to follow. A runaway restores the snapshot, and the state
 returns to acquisition after a runaway, an APB write of the coefficient, a
 clear of its loop type or a converter reset.
 
+Its lock, drop, runaway and dwell checks feed the slot's snapshot and event
+decisions in the same cycle, so they are written for timing. Every check
+compares a state field as it stands against its limit moved by one (x >= L -
+1 rather than x + 1 >= L), which keeps the increment of the field off the
+compare, and the increments and compares are log-depth trees, because
+synthesis builds a plain one as a ripple chain.
+
 While a sequence runs, and for DP + 5 beats (GOS) or DP + 4 beats (GO) after
 its last slot, the vote unit counts nothing (DP is the depth of the
 datapath, stage 10 in GOS and stage 5 in GO in the table above). Those beats were corrected, or
@@ -331,7 +338,9 @@ five edges after the window's last beat was sampled. There is no divide
 anywhere: the window lengths are powers of two, so the dead-input threshold
 is shifted, and the fs/4 test compares ``256 (|I| + |Q|)`` against r A. The
 product r A is kept as a carry-save pair of words on the first of the two
-edges, and a single subtraction does the compare on the second.
+edges. On the second, one more carry-save stage and a carry tree give the
+sign of ``256 (|I| + |Q|) - r A - 1``, because synthesis built a plain
+subtraction there as a ripple chain that missed the clock.
 
 The leaky over-range counter runs beat by beat, outside the windows. It makes
 the over-range condition sticky while clipping keeps coming back, which the
