@@ -96,12 +96,13 @@ Checks not run
        spurs`` on 8 seeds per variant, and the CI test ``lms_converge``
        checks lock within 2^21 samples on two seeds per variant.
    * - CI time
-     - the aim of half an hour is missed by a little. The last ``.ci/run`` in
-       a clean clone took 32.6 minutes on an 8-core machine that was also
-       running a layout DRC check: the Verilator chain (two coverage builds
-       of the testbench side by side in 17 minutes, then 307 runs) took 32.6
-       minutes, and the simulator chain (lint, elaboration, 307 simulator
-       runs, 42 mutants and 12 proofs) 16.5 minutes beside it.
+     - close to the aim of half an hour, so a busier machine misses it. The
+       last ``.ci/run`` in a clean clone took 29.1 minutes on 8 cores, and
+       the one before it 32.6 minutes beside a layout DRC run. The Verilator
+       chain (two coverage builds of the testbench side by side, then 307
+       runs) takes all of that time, and the simulator chain (lint,
+       elaboration, 307 simulator runs, 42 mutants and 12 proofs) about 14
+       minutes beside it.
    * - line coverage of GO alone
      - 89.6%, under 90%. ``make coverage`` checks the limit over both
        variants together (90.8% of lines, 95.2% of branches), because the

@@ -142,7 +142,7 @@ skew).
 | Every cover point of the verification plan hit | 60 of 60, counted over both variants | counted over both variants | `make coverage` |
 | Every proof passes, with its kind and depth in `doc/verification.rst` | 12 of 12 (unit harnesses, one run for both variants): TMR vote, store, scrubber and step engine complete, FIFO and bridge bounded, four cover runs | one run for both variants | `make formal` |
 | Every mutant row killed or proved equivalent, at most two waived | 48 rows: 42 killed by their tests, 4 proved equivalent (M036, M046 and M053 by eqy, M055 by a whole-unit proof of `elb_lms_step` in each variant), 2 waived with their reasons (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
-| CI within half an hour | **missed**: 32.6 minutes for `.ci/run` in a clean clone on 8 cores shared with a layout DRC run | one run for both variants | `make ci` |
+| CI within half an hour | 29.1 minutes for `.ci/run` in a clean clone on 8 cores (the run before took 32.6 minutes beside a layout DRC run) | one run for both variants | `make ci` |
 
 The spur figure is read from one 16,384-point record of the frozen loops.
 With no mismatch at all, the worst image bin of such a record already reads
