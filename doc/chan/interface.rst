@@ -251,9 +251,10 @@ against a floating-point model of the same filter, with the final rounding
 taken out of the comparison, for a 12-bit quantized full-scale multitone) at
 least 10 dB under the input's own quantization noise in each channel, which is
 about (1/12) sum h^2, 2.0e-3 input LSB squared. The final rounding of I and Q
-to 1/16 LSB adds 5.2e-4 input LSB squared at gain 1.0, about 1 dB on top of
-the input's quantization noise in a channel, and less at higher gains. That is
-a property of the output format.
+to 1/16 LSB adds 2 x (1/16)^2 / 12 = 6.5e-4 input LSB squared at gain 1.0,
+4.9 dB under the input's quantization noise in a channel, so the two together
+are 1.2 dB above the input's alone. At higher gains the share of the rounding
+falls. That is a property of the output format.
 
 Alignment
 ---------
