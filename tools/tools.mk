@@ -56,3 +56,7 @@ EQ_REF_FAIL_RE = ^(x|z|undriven|full_case|parallel_case|stop)[[:space:]]
 # are not checked). The check runs in its folder, its inputs in in/; only exit 0 passes.
 EQ_JOB_TEMPLATE = tools/eqcheck_job.yaml.in
 EQ_RUN = $(EQUIVALENCE) --config job.yaml
+
+# Simulator, one top with plusargs, for the measurement harnesses. Arguments: $(1) the file list,
+# $(2) the top, $(3) the plusargs.
+SIM_TOP_RUN = $(SIMULATOR) sim --threads 1 -f $(1) --top $(2) $(3)
