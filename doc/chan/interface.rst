@@ -298,9 +298,12 @@ never sent, and group 1 (frames 8 to 15) is the first that can be. A group
 that was partly written to the corner turn is discarded, never sent in part,
 when the first frame after the new anchor reaches the corner turn.
 
-Clearing ``CONTROL.ENABLE`` lets the group in progress finish (all its frames
-are formed) and stops at the next group boundary. Groups already admitted are
-sent whole. Setting it again waits for the next anchor.
+Clearing ``CONTROL.ENABLE`` while aligned lets the group in progress finish
+(all its frames are formed) and stops at the next group boundary. A clear that
+is in force when a group's first beat is accepted stops the block before that
+beat. Groups already admitted are sent whole. Once the bit has been seen clear,
+the block waits for a new anchor after the group ends, even if the bit is set
+again before then.
 
 Groups and output
 -----------------
@@ -323,8 +326,11 @@ samples of one channel from the group's 8 frames. ``tvalid`` stays high and
 takes the beat, and the port sends one beat in every cycle that ``tready`` is
 high while it has data, whatever the ``tready`` pattern. The input can never
 be stalled, so a port that is held off loses whole groups. Its four slots
-absorb 32 cycles of ``tready`` low with all 16 channels enabled and the input
-arriving back to back, without loss.
+absorb 30 cycles of ``tready`` low at any phase with all 16 channels enabled
+and the input arriving back to back, without loss. A slot stays in use until
+its last beat has left, and that beat leaves two cycles after an ideal reader
+would have sent it (the RAM's read cycle and the output register), which takes
+two cycles off the 32 that four slots of 16 beats would give.
 
 Latency. From the cycle in which a group's last input beat is accepted to the
 first cycle in which the group's first beat has ``tvalid`` high is a constant
@@ -610,8 +616,8 @@ Requests that meet
    * - admission and a slot freeing in the same cycle
      - the slot is not yet free, so the group is dropped if no other slot is
    * - ``CONTROL.ENABLE`` cleared and set again inside one group
-     - the group in progress finishes; if the bit reads set at the next
-       group's first beat, the block carries on without a new anchor
+     - the group in progress finishes and the block then waits for a new
+       anchor
 
 Protected state
 ---------------
