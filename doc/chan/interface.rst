@@ -298,12 +298,11 @@ never sent, and group 1 (frames 8 to 15) is the first that can be. A group
 that was partly written to the corner turn is discarded, never sent in part,
 when the first frame after the new anchor reaches the corner turn.
 
-Clearing ``CONTROL.ENABLE`` while aligned lets the group in progress finish
-(all its frames are formed) and stops at the next group boundary. A clear that
-is in force when a group's first beat is accepted stops the block before that
-beat. Groups already admitted are sent whole. Once the bit has been seen clear,
-the block waits for a new anchor after the group ends, even if the bit is set
-again before then.
+While aligned, ``CONTROL.ENABLE`` is looked at only when a group's first beat
+is accepted. If it is clear then, the block stops before that beat, and the
+group before it has been formed whole. Groups already admitted are sent whole.
+Setting the bit again makes the block wait for a new anchor. A clear that is
+set again before the next group's first beat is not seen.
 
 Groups and output
 -----------------
@@ -616,8 +615,8 @@ Requests that meet
    * - admission and a slot freeing in the same cycle
      - the slot is not yet free, so the group is dropped if no other slot is
    * - ``CONTROL.ENABLE`` cleared and set again inside one group
-     - the group in progress finishes and the block then waits for a new
-       anchor
+     - not seen: the bit reads set at the next group's first beat, so the
+       block carries on without a new anchor
 
 Protected state
 ---------------
