@@ -153,9 +153,11 @@ Ports
        ``axis_tvalid`` is low
    * - ``axis_tuser``
      - out
-     - 1
+     - 2
      - system
-     - first beat of a block
+     - bit 0 on the first beat of every block, bit 1 (the break mark) with bit
+       0 on the first block after a break in the sample sequence (see
+       `Stream`_)
    * - ``axis_tlast``
      - out
      - 1
@@ -372,6 +374,8 @@ write side decides which beats enter it, one block at a time.
   not eligible either, and writing resumes at the next frame start.
 * ``DROP_COUNT`` counts only blocks refused for lack of room. Beats that are
   not written because a domain is in reset are not counted.
+* An admitted block whose first beat does not follow a written beat carries
+  the break mark, as stated under `Break mark`_.
 
 The synchronized read pointer lags by a few converter cycles. Because L is at
 most 32, which is the FIFO depth minus the fill level, a block of any legal
@@ -407,6 +411,50 @@ lane i, y of sample 16(b+j) + i, where b is the beat number of the block's
 first beat. The first block after lock starts at the beat that declared lock.
 A block cut short by a converter reset ends without ``axis_tlast``, as stated
 under `Resets`_.
+
+Break mark
+~~~~~~~~~~
+
+A block count alone cannot show samples that never arrived, because the block
+after a gap still starts exactly L beats after the previous block's first
+beat. ``axis_tuser[1]`` therefore marks the first block after a break in the
+sample sequence. The mark is decided when the block is admitted: a block
+admitted at beat b carries it when beat b - 1 was not written into the FIFO.
+Admitted blocks are written whole, so a block without the mark always starts
+with the beat right after the last beat of the block written before it.
+
+In terms of events, the mark is set on
+
+* the first block written after lock is declared. This includes the first
+  block after every loss of lock, after a ``FRAME_CFG`` write has dropped
+  lock, and after a converter reset,
+* the first block written after a dropped block, which is at the next frame
+  start at the earliest,
+* the first block written after a system reset, once the two FIFO sides have
+  linked up again (a system reset keeps frame lock, so this block starts at a
+  frame start while lock is held), and
+* the first block written after a converter reset.
+
+When several of these meet, the block carries one mark, and the mark is never
+lost: it goes on the first block that is actually written after the break.
+Some examples follow.
+
+* Lock is declared and the first block after it finds no room. That block is
+  dropped, nothing of it reaches the stream, and the block admitted at the
+  next frame start with room carries the mark.
+* A block is dropped and lock is lost before the next frame start. The first
+  block after lock returns carries the mark.
+* Lock is lost inside an admitted block. That block is still written to its
+  end and carries the mark only if it started after a break itself. The next
+  block written, after lock returns, carries it.
+* A system or converter reset arrives while a block is on the stream. The
+  blocks in the FIFO are discarded as stated under `Resets`_, and the first
+  block on the stream after the reset carries the mark, whether or not the
+  block before it ended with ``axis_tlast``.
+
+``axis_tuser[1]`` is never high without ``axis_tuser[0]``, and it holds with
+the rest of the beat while ``axis_tready`` is low. Backpressure that drops no
+block and an underflow lose no sample, so neither sets the mark.
 
 Performance targets
 -------------------
@@ -992,7 +1040,8 @@ cleared, so this also holds for a reset pulse shorter than a synchronizer
 delay. After a converter reset, the first block on the stream starts with
 ``axis_tuser`` at a frame start after lock has been regained. After a system
 reset, it starts at a frame start after the FIFO sides have linked up
-again.
+again. In both cases that block carries the break mark (``axis_tuser`` reads
+3 on its first beat), whatever the length of the reset pulse.
 
 The register bridge follows the same rule. After ``sys_rst_n``, no
 converter-side access starts until the converter side has confirmed that any
