@@ -53,7 +53,7 @@ module elb_fifo_fv
   logic      [              BEAT_W-1:0]   ram_rd_data;
   logic                                   axis_tvalid;
   logic      [              BEAT_W-1:0]   axis_tdata;
-  logic                                   axis_tuser;
+  logic      [         AXIS_USER_W-1:0]   axis_tuser;
   logic                                   axis_tlast;
   logic      [          FIFO_PTR_W-1:0]   rd_level;
   logic                                   rd_stream_active;
@@ -180,6 +180,8 @@ module elb_fifo_fv
   logic [ FIFO_PTR_W-1:0] end_count_gray_seen_q = '0;
   logic                   written_first;
   logic                   written_last;
+  logic                   wrote_q = 1'b0;
+  logic                   tracked_break_q;
 
   assign written_first = written_in_block_q == '0;
   assign written_last  = written_in_block_q == block_len - BLOCK_LEN_W'(1);
@@ -189,8 +191,12 @@ module elb_fifo_fv
     offered_data_q  <= beat_data;
     wr_ptr_gray_seen_q <= wr_rd_ptr_gray;
     end_count_gray_seen_q <= wr_rd_end_count_gray;
+    wrote_q <= wr_ram_en;
     if (wr_ram_en) begin
-      if (written_q == tracked) tracked_data_q <= wr_ram_data[DATA_W-1:0];
+      if (written_q == tracked) begin
+        tracked_data_q  <= wr_ram_data[DATA_W-1:0];
+        tracked_break_q <= written_first && !wrote_q;
+      end
       written_q <= written_q + COUNT_W'(1);
       ends_written_q <= ends_written_q + COUNT_W'(written_last);
       written_in_block_q <= written_last ? '0 : written_in_block_q + BLOCK_LEN_W'(1);
@@ -253,7 +259,9 @@ module elb_fifo_fv
       end
       if (axis_tvalid && axis_tready) begin
         assert (written_q != taken_q);
-        assert (axis_tuser == (taken_in_block_q == '0));
+        assert (axis_tuser[0] == (taken_in_block_q == '0));
+        assert (!axis_tuser[1] || axis_tuser[0]);
+        if (taken_q == tracked) assert (axis_tuser[1] == tracked_break_q);
         assert (axis_tlast == taken_last);
         if (taken_q == tracked) assert (axis_tdata[DATA_W-1:0] == tracked_data_q);
       end

@@ -24,7 +24,7 @@ module elb_fifo_rd
     output logic                        axis_tvalid,
     input  logic                        axis_tready,
     output logic      [     BEAT_W-1:0] axis_tdata,
-    output logic                        axis_tuser,
+    output logic      [AXIS_USER_W-1:0] axis_tuser,
     output logic                        axis_tlast,
     output logic      [ FIFO_PTR_W-1:0] rd_level,
     output logic                        rd_stream_active,
@@ -374,7 +374,7 @@ module elb_fifo_rd
   assign rd_wr_ptr_gray = rd_ptr_gray_q;
   assign axis_tvalid = head_q.valid;
   assign axis_tdata = head_data_q;
-  assign axis_tuser = head_q.tag.block_start;
+  assign axis_tuser = {head_q.tag.after_break, head_q.tag.block_start};
   assign axis_tlast = head_q.tag.block_end;
   assign rd_level = link_up ? level : '0;
   assign rd_stream_active = active_q;

@@ -4,7 +4,8 @@
 // next edge. At an eligible block start we check, against the read pointer as seen here,
 // that the whole block fits. An admitted block is written to its full length whatever the
 // aligner does next, and a block that does not fit is dropped whole and stops admission
-// until the next frame start.
+// until the next frame start. A block whose first beat does not follow a written beat is
+// tagged as the first after a break.
 module elb_fifo_wr
   import elb_pkg::*;
 (
@@ -166,7 +167,15 @@ module elb_fifo_wr
   assign drop_s0 = eligible_s0 && !room_s0;
   assign admit_s0 = link_up && (start_s0 || in_block_s0);
   assign last_s0 = in_block_s0 ? (remain_q == ONE_BEAT) : (align_block_len == ONE_BEAT);
-  assign tag_s0 = '{block_start: start_s0, block_end: admit_s0 && last_s0};
+
+  // The beat before a block start sits in the admission register, so a block follows the
+  // stream without a gap exactly when that beat is being written. Lock, a drop and a reset
+  // or link loss of either side all leave at least one beat unwritten before the next start.
+  assign tag_s0 = '{
+          after_break: start_s0 && !admit_s1,
+          block_start: start_s0,
+          block_end: admit_s0 && last_s0
+      };
 
   always_comb begin
     if (!link_up) begin

@@ -124,10 +124,15 @@ package elb_pkg;
   localparam int unsigned FIFO_PTR_W = FIFO_ADDR_W + 1;
   localparam int unsigned FIFO_FILL_LEVEL = 16;
 
+  // A block that does not follow the last written beat carries after_break on its first entry
   typedef struct packed {
+    logic after_break;
     logic block_start;
     logic block_end;
   } fifo_tag_t;
+
+  // AXI4-Stream tuser: block start in bit 0, break mark in bit 1
+  localparam int unsigned AXIS_USER_W = 2;
 
   function automatic logic [FIFO_PTR_W-1:0] gray_to_bin(input logic [FIFO_PTR_W-1:0] gray);
     logic [FIFO_PTR_W-1:0] bin;

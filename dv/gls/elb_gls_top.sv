@@ -34,7 +34,7 @@ module `ELB_GLS_TOP
     output logic                      axis_tvalid,
     input  logic                      axis_tready,
     output logic [        BEAT_W-1:0] axis_tdata,
-    output logic                      axis_tuser,
+    output logic [   AXIS_USER_W-1:0] axis_tuser,
     output logic                      axis_tlast,
     output logic                      alarm_irq,
     output logic [              31:0] status

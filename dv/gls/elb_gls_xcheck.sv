@@ -15,7 +15,7 @@ module elb_gls_xcheck
     input logic        sys_clk,
     input logic        sys_rst_n,
     input logic        axis_tvalid,
-    input logic        axis_tuser,
+    input logic [AXIS_USER_W-1:0] axis_tuser,
     input logic        axis_tlast,
     input logic        apb_pready,
     input logic        apb_pslverr,

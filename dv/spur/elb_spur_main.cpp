@@ -301,7 +301,7 @@ class Bench {
   void sample_system_outputs() {
     // Stream: tready is high, so a beat moves on every edge with tvalid
     if (dut_->axis_tvalid) {
-      const bool user = dut_->axis_tuser;
+      const bool user = (dut_->axis_tuser & 1) != 0;
       const bool last = dut_->axis_tlast;
       if (user) block_position_ = 0;
       if (block_position_ != kNever) {

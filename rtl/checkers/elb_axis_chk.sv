@@ -2,14 +2,14 @@
 module elb_axis_chk
   import elb_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              tvalid,
-    input logic              tready,
-    input logic [BEAT_W-1:0] tdata,
-    input logic              tuser,
-    input logic              tlast,
-    input logic              stream_abort
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   tvalid,
+    input logic                   tready,
+    input logic [     BEAT_W-1:0] tdata,
+    input logic [AXIS_USER_W-1:0] tuser,
+    input logic                   tlast,
+    input logic                   stream_abort
 );
 
   logic active;
@@ -21,6 +21,9 @@ module elb_axis_chk
   logic abort_q;
   logic tail_q;
   logic tail_d;
+  logic first_beat;
+  logic fresh_start;
+  logic break_due_q;
 
   // Checks start one cycle after reset, and stop as soon as it asserts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,6 +69,21 @@ module elb_axis_chk
     end
   end
 
+  // A reset or an abort is a break, so the first block start that was not already presented
+  // when it came must carry the mark
+  assign first_beat  = transfer && tuser[0];
+  assign fresh_start = first_beat && !tail_q && !abort_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      break_due_q <= 1'b1;
+    end else if (abort_start) begin
+      break_due_q <= 1'b1;
+    end else if (fresh_start) begin
+      break_due_q <= 1'b0;
+    end
+  end
+
   // Handshake
   a_valid_held :
   assert property (@(posedge clk) disable iff (!enabled) tvalid && !tready |=> tvalid);
@@ -81,12 +99,20 @@ module elb_axis_chk
 
   // Framing
   a_start_has_user :
-  assert property (@(posedge clk) disable iff (!enabled) transfer && !in_block_q |-> tuser);
+  assert property (@(posedge clk) disable iff (!enabled) transfer && !in_block_q |-> tuser[0]);
 
   a_user_outside_block :
-  assert property (@(posedge clk) disable iff (!enabled) transfer && tuser |-> !in_block_q);
+  assert property (@(posedge clk) disable iff (!enabled) transfer && tuser[0] |-> !in_block_q);
 
   a_last_inside_block :
-  assert property (@(posedge clk) disable iff (!enabled) transfer && tlast |-> in_block_q || tuser);
+  assert property (@(posedge clk) disable iff (!enabled)
+    transfer && tlast |-> in_block_q || tuser[0]);
+
+  // Break mark
+  a_break_with_start :
+  assert property (@(posedge clk) disable iff (!enabled) tvalid && tuser[1] |-> tuser[0]);
+
+  a_break_after_abort :
+  assert property (@(posedge clk) disable iff (!enabled) fresh_start && break_due_q |-> tuser[1]);
 
 endmodule

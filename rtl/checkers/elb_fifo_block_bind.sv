@@ -9,5 +9,6 @@ bind elb_fifo_wr elb_fifo_block_chk u_fifo_block_chk (
     .align_block_len       (align_block_len),
     .wr_ram_en             (wr_ram_en),
     .wr_ram_data           (wr_ram_data),
+    .drop                  (drop_s0),
     .tag                   (tag_s1)
 );

@@ -11,6 +11,7 @@ module elb_fifo_block_chk
     input logic [BLOCK_LEN_W-1:0] align_block_len,
     input logic                   wr_ram_en,
     input logic [     BEAT_W-1:0] wr_ram_data,
+    input logic                   drop,
     input fifo_tag_t              tag
 );
 
@@ -21,6 +22,8 @@ module elb_fifo_block_chk
   out_beat_t              offered_beat_q;
   logic [BLOCK_LEN_W-1:0] remaining_q;
   logic                   last_beat;
+  logic                   break_due_q;
+  logic                   start_written;
 
   // Checks start one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -57,6 +60,21 @@ module elb_fifo_block_chk
   assign last_beat = (remaining_q == '0) ? offered_len_q == BLOCK_LEN_W'(1)
                                          : remaining_q == BLOCK_LEN_W'(1);
 
+  // Causes of a break since the last block start written: reset, link loss, a beat offered
+  // unlocked and a dropped block. The write of a block start clears it, and a cause in the
+  // same cycle belongs to a later beat, so it wins.
+  assign start_written = wr_ram_en && tag.block_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      break_due_q <= 1'b1;
+    end else if (!link_up || !align_beat_locked || drop) begin
+      break_due_q <= 1'b1;
+    end else if (start_written) begin
+      break_due_q <= 1'b0;
+    end
+  end
+
   // A started block is written on every cycle to its end
   a_block_whole :
   assert property (@(posedge clk) disable iff (!enabled)
@@ -70,6 +88,19 @@ module elb_fifo_block_chk
   a_block_end :
   assert property (@(posedge clk) disable iff (!enabled)
     wr_ram_en |-> tag.block_end == last_beat);
+
+  // Break mark on block starts only, set after every cause and only after one
+  a_break_on_start :
+  assert property (@(posedge clk) disable iff (!enabled)
+    wr_ram_en && tag.after_break |-> tag.block_start);
+
+  a_break_after_cause :
+  assert property (@(posedge clk) disable iff (!enabled)
+    start_written && break_due_q |-> tag.after_break);
+
+  a_break_has_cause :
+  assert property (@(posedge clk) disable iff (!enabled)
+    start_written && !break_due_q |-> !tag.after_break);
 
   // Each beat written is the beat offered one cycle before
   a_beat_kept :
