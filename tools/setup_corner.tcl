@@ -2,7 +2,8 @@
 # ideal clocks as the report of synth.tcl, so at the slow corner it repeats that report's figures.
 # Settings come from the environment: TIMING_TOP, TIMING_NETLIST, TIMING_SDC, TIMING_CORNER,
 # TIMING_LIBS (stdcells first), SYN_TECH_LEF, SYN_LEFS, SYN_CLOCKS and TIMING_REPORT, to which one
-# line per clock is added. A clock without a slack figure stops the run with exit 1.
+# line per clock and one per crossing between two clocks are added. A clock or crossing without a
+# slack figure stops the run with exit 1.
 
 proc setting {name} {
   if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
@@ -39,6 +40,25 @@ foreach clock [setting SYN_CLOCKS] {
   }
   lappend lines [format "%s %s setup worst slack %.3f ns to %s (synthesis estimate)" \
     $corner $clock $slack $endpoint]
+}
+
+# Crossings, each way, against their maximum delay in the SDC
+foreach launch [setting SYN_CLOCKS] {
+  foreach capture [setting SYN_CLOCKS] {
+    if {$launch eq $capture} {
+      continue
+    }
+    report_checks -from [get_clocks $launch] -to [get_clocks $capture] -format end > $scratch
+    set handle [open $scratch]
+    set text [read $handle]
+    close $handle
+    if {![regexp {Endpoint (\S+), slack (-?[0-9.]+)} $text -> endpoint slack]} {
+      puts stderr "setup_corner.tcl: no crossing slack from $launch to $capture at the $corner corner"
+      exit 1
+    }
+    lappend lines [format "%s %s->%s crossing worst slack %.3f ns to %s (synthesis estimate)" \
+      $corner $launch $capture $slack $endpoint]
+  }
 }
 file delete $scratch
 
