@@ -162,7 +162,7 @@ $(BUILD)/synth/%/corners.txt: $(BUILD)/synth/%/tmr.txt syn/hold_corners.tcl tool
 	  > $(@D)/setup_fast.log 2>&1 || { tail -20 $(@D)/setup_fast.log; exit 1; }
 	$(TIMING_VARIANT) TIMING_SLOW_LIBS="$(TIMING_SLOW_LIBS)" TIMING_FAST_LIBS="$(TIMING_FAST_LIBS)" \
 	  $(HOLD_CORNERS_RUN) > $(@D)/hold.log 2>&1 || { tail -20 $(@D)/hold.log; exit 1; }
-	@test $$(grep -c ' worst slack ' $@.tmp) = 8 || { echo "$@: expected 8 slack lines"; cat $@.tmp; exit 1; }
+	@test $$(grep -c ' worst slack ' $@.tmp) = 12 || { echo "$@: expected 12 slack lines"; cat $@.tmp; exit 1; }
 	mv $@.tmp $@
 
 # Layout of each variant by the router under the OpenROAD flow (syn/pnr/), then its checks: every

@@ -4,8 +4,21 @@
 create_clock -name adc_clk -period 12.500 [get_ports adc_clk]
 create_clock -name sys_clk -period 10.417 [get_ports sys_clk]
 
-# The two domains only meet through synchronizers, the Gray-coded FIFO pointers and handshakes
-set_clock_groups -asynchronous -group [get_clocks adc_clk] -group [get_clocks sys_clk]
+# Clock crossings. The two clocks have no phase relation, so no path between them is timed as a
+# single-cycle path. Each crossing (the FIFO's Gray pointers, block counts, link flags and tags,
+# the register bridge's request, acknowledge and the data they carry, and the status mailbox) is
+# still bounded: it must arrive within one period of the faster clock, clock latency left out.
+# That keeps the bits of a Gray pointer, and a word under a handshake, within one capture cycle
+# of each other, so the far side never samples a mix of two values. The synchronizers' later
+# stages and the reset synchronizers sit inside one domain and keep their single-cycle checks.
+set crossing_max_delay 10.417
+set_max_delay $crossing_max_delay -ignore_clock_latency -from [get_clocks adc_clk] -to [get_clocks sys_clk]
+set_max_delay $crossing_max_delay -ignore_clock_latency -from [get_clocks sys_clk] -to [get_clocks adc_clk]
+
+# A hold check between unrelated edges has no meaning, and a capture one edge early is what the
+# synchronizers and handshakes already allow for
+set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks sys_clk]
+set_false_path -hold -from [get_clocks sys_clk] -to [get_clocks adc_clk]
 
 # Converter port, 30% of the period outside at most and 0.5 ns at least
 set adc_inputs [get_ports {adc_sample* adc_over_range* adc_frame_sync}]
@@ -17,7 +30,7 @@ set sys_inputs [get_ports {apb_psel apb_penable apb_pwrite apb_paddr* apb_pwdata
 set_input_delay -clock sys_clk -max 3.125 $sys_inputs
 set_input_delay -clock sys_clk -min 0.500 $sys_inputs
 
-set sys_outputs [get_ports {apb_prdata* apb_pready apb_pslverr axis_tvalid axis_tdata* axis_tuser axis_tlast alarm_irq status*}]
+set sys_outputs [get_ports {apb_prdata* apb_pready apb_pslverr axis_tvalid axis_tdata* axis_tuser* axis_tlast alarm_irq status*}]
 set_output_delay -clock sys_clk -max 3.125 $sys_outputs
 set_output_delay -clock sys_clk -min -0.200 $sys_outputs
 

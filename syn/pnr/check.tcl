@@ -1,5 +1,6 @@
-# Checks a finished layout: every net routed, no router DRC violation, and no negative setup or hold
-# slack at any corner for any clock. Run by the flow's `run` target, so the flow's variables are set.
+# Checks a finished layout: every net routed, no router DRC violation, no negative setup or hold
+# slack at any corner for any clock, and no negative slack on the crossings between the clocks.
+# Run by the flow's `run` target, so the flow's variables are set.
 # Writes pnr_check.txt in the reports folder; its last line is "pnr check: pass" or
 # "pnr check: fail". A missing file or number is a failure.
 
@@ -126,6 +127,35 @@ foreach corner $corners {
       }
       set text [format "%s %s %s worst slack %.3f ns to %s" $corner $clock $check $slack \
         [get_full_name [get_property [lindex $ends 0] endpoint]]]
+      if {$slack < 0} {
+        fail $text
+      } else {
+        note $text
+      }
+    }
+  }
+}
+
+# Crossings, each way, against their maximum delay in the SDC
+foreach corner $corners {
+  foreach launch $clocks {
+    foreach capture $clocks {
+      if {$launch eq $capture} {
+        continue
+      }
+      set ends [find_timing_paths -path_delay max -scenes $corner -from [get_clocks $launch] \
+        -to [get_clocks $capture] -group_path_count 1 -sort_by_slack]
+      if {[llength $ends] == 0} {
+        fail "$corner $launch->$capture crossing: no timed path"
+        continue
+      }
+      set slack [get_property [lindex $ends 0] slack]
+      if {![string is double -strict $slack]} {
+        fail "$corner $launch->$capture crossing: slack '$slack' is not a number"
+        continue
+      }
+      set text [format "%s %s->%s crossing worst slack %.3f ns to %s" $corner $launch $capture \
+        $slack [get_full_name [get_property [lindex $ends 0] endpoint]]]
       if {$slack < 0} {
         fail $text
       } else {
