@@ -21,8 +21,11 @@ SIM_VERILATE = $(SIMULATOR) verilate
 ELAB_RUN = $(SYNTHESIS) lint --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
 ELAB_FAIL_RE = ^ERROR:
 
-# Synthesis, settings passed to the script through the environment (see tools/synth.tcl)
+# Synthesis, settings passed to the script through the environment (see tools/synth.tcl). An SDC
+# line that synthesis cannot run is only a warning in its log, which the Makefile turns into a
+# failure. The router's timer stops with an error on such a line.
 SYN_RUN = $(SYNTHESIS) tools/synth.tcl
+SYN_SDC_FAIL_RE = \[SDC-002\]
 
 # Timing of a synthesized netlist before layout, settings passed through the environment: setup at
 # one corner by synthesis with its own wire estimate, and hold at both corners by the router's
