@@ -144,6 +144,7 @@ $(BUILD)/synth/%/tmr.txt: $(SYN_INPUTS)
 	@rm -f $@ && mkdir -p $(@D)
 	@if [ -f $(@D)/elb_tiadc_$*.v ]; then cp -p $(@D)/elb_tiadc_$*.v $(@D)/previous.v; fi
 	$(call SYN_VARIANT,$*,$(@D))
+	@if grep -E '$(SYN_SDC_FAIL_RE)' $(@D)/synth.log; then echo "synth-$*: an SDC line was not applied"; exit 1; fi
 	@if cmp -s $(@D)/previous.v $(@D)/elb_tiadc_$*.v; then touch -r $(@D)/previous.v $(@D)/elb_tiadc_$*.v; \
 	  echo "synth-$*: netlist unchanged"; fi; rm -f $(@D)/previous.v
 	python3 syn/tmr_count.py $(@D)/elb_tiadc_$*.v --top elb_tiadc_$* > $@.tmp
@@ -162,6 +163,8 @@ $(BUILD)/synth/%/corners.txt: $(BUILD)/synth/%/tmr.txt syn/hold_corners.tcl tool
 	  > $(@D)/setup_fast.log 2>&1 || { tail -20 $(@D)/setup_fast.log; exit 1; }
 	$(TIMING_VARIANT) TIMING_SLOW_LIBS="$(TIMING_SLOW_LIBS)" TIMING_FAST_LIBS="$(TIMING_FAST_LIBS)" \
 	  $(HOLD_CORNERS_RUN) > $(@D)/hold.log 2>&1 || { tail -20 $(@D)/hold.log; exit 1; }
+	@if grep -E '$(SYN_SDC_FAIL_RE)' $(@D)/setup_slow.log $(@D)/setup_fast.log; then \
+	  echo "synth-$*: an SDC line was not applied in the corner timing"; exit 1; fi
 	@test $$(grep -c ' worst slack ' $@.tmp) = 12 || { echo "$@: expected 12 slack lines"; cat $@.tmp; exit 1; }
 	mv $@.tmp $@
 
