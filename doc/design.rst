@@ -21,10 +21,11 @@ Overview
                                                        (mailbox end)  ==  mailbox = (alarms, status)
 
 Everything left of the boundary runs on ``adc_clk`` and everything right of it
-on ``sys_clk``. The FIFO pointers, the register bridge and the status mailbox
-are the only signals that cross, and each crossing goes through
+on ``sys_clk``. The FIFO, the register bridge and the status mailbox are the
+only things that cross. Their control flags and pointers go through
 ``elb_ptr_sync``, which holds one two-flop synchronizer (``elb_sync``) per
-TMR copy and votes their outputs.
+TMR copy and votes their outputs, and the data they guard is read directly
+(see `Clock crossings`_).
 
 The top level ``elb_tiadc`` takes the variant as a parameter, and
 ``elb_tiadc_gos`` and ``elb_tiadc_go`` pin it. The GO build has no skew
@@ -141,6 +142,20 @@ reads it to its end. The RAM answers one cycle after a read, so a read is only
 issued when the two-entry output buffer will have room for its data. Level,
 release and data-available flags are prepared one cycle ahead for timing.
 
+The break mark on ``axis_tuser[1]`` is a third tag bit beside block start and
+block end, kept in the same three-copy tag array and read by the read side
+together with the other two. The write side sets it on an admitted block
+start when the beat in the admission register, the one just before the
+block, is not being written. We use that one test instead of a list of
+causes, because every cause (lock, a dropped block, a reset or link loss of
+either side) leaves at least one beat unwritten before the next admitted
+block, and a block that follows the previous one without a gap always has
+its predecessor's last beat in the admission register. Causes that meet
+therefore give exactly one mark, on the first block actually written. The
+block checker of the write side keeps its own list of causes and asserts the
+mark against it in both directions, and the stream checker asserts the mark
+on the first block after every reset or link loss of the read side.
+
 Both sides have an ``elb_fifo_link`` for the reset handshake: a side in reset
 raises its request flag, the other side clears its pointers and acknowledges,
 and the first side becomes operational only after seeing that acknowledge and
@@ -171,6 +186,46 @@ system side. Each event sets a pending bit, and a toggle flips at most once
 per acknowledged copy, so events close together are never lost. The system
 side raises a sticky alarm for each toggle that changed between two complete
 copies, and the first copy after a reset only loads the toggles.
+
+Clock crossings
+---------------
+
+Three kinds of path go from one clock to the other, and synthesis lists no
+others:
+
+* flop to first synchronizer stage: the FIFO's Gray pointers and completed
+  block count, the link flags of both FIFO sides, and the request, acknowledge
+  and link flags of the bridge and the mailbox,
+* FIFO tags: the read side reads the tag array of the write side directly,
+  into its release state, the read-in-flight tag and the blocks-read count.
+  An entry's tag is written on the converter edge that moves the write
+  pointer past it, and the read side sees that pointer only through its
+  synchronizer, so the tag has been stable for two system cycles when it is
+  used,
+* handshake payload: the APB access held in ``elb_apb_regs`` is decoded by
+  the converter end, and the response and the mailbox copy held on the
+  converter side are loaded by the system end. Each word stays still from
+  before its request or acknowledge changes until the other side has
+  answered.
+
+The SDC does not declare the clocks asynchronous, because that leaves all of
+these untimed and nothing then keeps the bits of a Gray pointer, or of a
+payload word, from arriving in different capture cycles. Every path between
+the clocks instead has a maximum delay of one ``sys_clk`` period (10.417 ns),
+measured without clock latency, in both directions, and hold is not checked
+across the clocks. The paths from the first synchronizer stage onward, and
+the reset synchronizers, stay inside one domain and keep their normal
+single-cycle checks. A Gray pointer therefore settles within one capture
+cycle of any change, and a payload word is stable at least one cycle before
+the synchronized request or acknowledge that lets it be used.
+
+The longest crossing is the bridge payload. The address goes from the
+payload flops through the converter end's decode to the store's write port
+and the coefficient state machines, about 45 cells deep and reaching some
+4,800 flops, and in GOS it sets the worst setup slack of ``adc_clk`` at the
+synthesis estimate. The tags and the pointers are short. ``make synth``
+prints the worst slack of each crossing per corner, and the layout check
+fails on a negative one.
 
 Estimator
 ---------

@@ -455,3 +455,37 @@ requirements and the text under review.
      - low
      - Text corrected.
      - None, a correction of the text with nothing to run
+
+Channelizer plan review
+-----------------------
+
+The channelizer that follows this block was reviewed before its design, by a
+reviewer who had no part in its plan and had only the requirements and the
+plan. One finding changes this block, and its row is kept here. The
+channelizer's own rows belong to its documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-3
+     - A lock loss or a dropped block removes 256 or more beats, yet the next
+       ``tuser`` comes at exactly the expected count, so a consumer that
+       counts blocks splices samples from both sides of the gap into one
+       output as good data.
+     - high
+     - ``axis_tuser`` gains bit 1, the break mark, on the first block after
+       any break in the sample sequence: after lock, after a dropped block
+       and after a reset of either domain. It is set at admission when the
+       beat before the block was not written, so causes that meet give one
+       mark on the first block written.
+     - Assertions in every top-level test (write-side mark against its
+       causes, mark only with bit 0, mark after every read-side reset or
+       abort) and the ``fifo`` proofs (the tracked beat's mark reaches the
+       stream). Directed tests of the mark after lock, a dropped block and
+       each reset are pending, with the reference model of the mark

@@ -511,7 +511,9 @@ target, a missing status file included.
      - blocks enter the RAM whole and only on a block start offered while
        locked, no entry is overwritten before it is read or read before it
        is written, every beat leaves the stream once and in order with
-       ``tuser`` and ``tlast`` at its block's ends, a block is released only
+       ``tuser[0]`` and ``tlast`` at its block's ends and ``tuser[1]`` only
+       with ``tuser[0]``, the followed beat carries the break mark exactly
+       when the beat before its block was not written, a block is released only
        at the fill level or once its last beat is in, and the Gray counters
        change by at most one bit per edge. The cover run shows a whole block
        reaching the stream and a dropped block within the same depth
@@ -639,13 +641,16 @@ These runs stay outside CI because each takes from minutes to an hour.
      - What it checks
    * - ``make synth``
      - both variants at full size with the SRAM macros at the slow corner:
-       cells, area, setup slack per clock, and the flops of every
-       triplicated register kept as three copies (``syn/tmr_count.py``)
+       cells, area, setup slack per clock and per clock crossing at both
+       corners, and the flops of every triplicated register kept as three
+       copies (``syn/tmr_count.py``). An SDC line that synthesis could not
+       apply fails the target
    * - ``make pnr``
      - each synthesized netlist placed and routed whole under the OpenROAD
        flow with ``syn/pnr/``, then ``syn/pnr/check.tcl``: every net routed,
        no router DRC violation, and no negative setup or hold slack for
-       either clock at the slow and the fast corner
+       either clock, nor setup slack on either clock crossing, at the slow
+       and the fast corner
    * - ``make equiv``
      - the synthesized netlist of each variant equal to its RTL, and with
        ``EQ_NETLIST=routed`` the routed netlist
