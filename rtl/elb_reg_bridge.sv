@@ -97,6 +97,14 @@ module elb_reg_bridge
     logic mailbox_ack;
   } sys_flags_t;
 
+  // Access held by the system end
+  typedef struct packed {
+    logic                  write;
+    word_addr_t            addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [STROBES-1:0]    strobe;
+  } payload_t;
+
   localparam bridge_control_t BRIDGE_RESET = '{
       link: LINK_RESET,
       down: 1'b1,
@@ -131,6 +139,7 @@ module elb_reg_bridge
   logic             [      STORE_DATA_W-1:0] merged;
   logic                                      merged_legal;
   word_addr_t                                word_addr;
+  payload_t                                  payload_q;
   logic                                      mailbox_load;
   logic             [            EVENTS-1:0] mailbox_flip;
   conv_status_t                              status_now;
@@ -155,12 +164,25 @@ module elb_reg_bridge
       .sync_out(sys_seen)
   );
 
-  // Access decode
+  // Access payload
   // The address, data and strobes are stable from before the request rises until it has
-  // dropped again, so they are read directly and qualified by the synchronized request. The
-  // tag is read the same way but only echoed: a system reset may clear it under a request
+  // dropped again. We take them into a register on every edge, qualified only later by the
+  // synchronized request, so the access decode gets a whole cycle instead of the crossing's
+  // bound. The crossing settles within one system clock period, shorter than ours, so the
+  // register holds the stable payload by the edge on which the synchronized request rises.
+  // The tag is read directly and only echoed: a system reset may clear it under a request
   // that we still see, and the system end then ignores our answer.
-  assign word_addr    = sys_conv_addr;
+  always_ff @(posedge clk) begin
+    payload_q <= '{
+        write: sys_conv_write,
+        addr: sys_conv_addr,
+        wdata: sys_conv_wdata,
+        strobe: sys_conv_strobe
+    };
+  end
+
+  // Access decode
+  assign word_addr    = payload_q.addr;
   assign store_index  = STORE_ADDR_W'(word_addr - REG_CONV_BASE[APB_ADDR_W-1:2]);
   assign store_target = word_addr < REG_OVR_CAPTURE[APB_ADDR_W-1:2];
 
@@ -172,10 +194,10 @@ module elb_reg_bridge
   end
 
   for (genvar lane = 0; lane < STROBES; lane++) begin : gen_strobe
-    assign strobe_mask[8*lane+:8] = {8{sys_conv_strobe[lane]}};
+    assign strobe_mask[8*lane+:8] = {8{payload_q.strobe[lane]}};
   end
 
-  assign merged       = (store_current & ~strobe_mask) | (sys_conv_wdata & strobe_mask);
+  assign merged       = (store_current & ~strobe_mask) | (payload_q.wdata & strobe_mask);
   assign merged_legal = word_legal(store_index, merged);
 
   // Converter status registers
@@ -240,13 +262,13 @@ module elb_reg_bridge
     respond                    = 1'b0;
     respond_error              = 1'b0;
     if (start) begin
-      if (!sys_conv_write) begin
+      if (!payload_q.write) begin
         respond = 1'b1;
       end else if (!store_target) begin
         bridge_ingress_clear_valid = word_addr == REG_OVR_CAPTURE[APB_ADDR_W-1:2];
         scrub_write                = word_addr == REG_SCRUB_COUNT[APB_ADDR_W-1:2];
         respond                    = 1'b1;
-      end else if (sys_conv_strobe == '0) begin
+      end else if (payload_q.strobe == '0) begin
         respond = 1'b1;
       end else if (!merged_legal) begin
         respond       = 1'b1;
@@ -261,9 +283,9 @@ module elb_reg_bridge
 
   assign bridge_store_index = store_index;
   assign bridge_store_data = merged;
-  assign bridge_ingress_clear_mask = sys_conv_wdata[SUBADCS-1:0] & {SUBADCS{sys_conv_strobe[0]}};
-  assign bridge_scrub_clear_corrections = scrub_write && sys_conv_wdata[0] && sys_conv_strobe[0];
-  assign bridge_scrub_clear_recoveries = scrub_write && sys_conv_wdata[16] && sys_conv_strobe[2];
+  assign bridge_ingress_clear_mask = payload_q.wdata[SUBADCS-1:0] & {SUBADCS{payload_q.strobe[0]}};
+  assign bridge_scrub_clear_corrections = scrub_write && payload_q.wdata[0] && payload_q.strobe[0];
+  assign bridge_scrub_clear_recoveries = scrub_write && payload_q.wdata[16] && payload_q.strobe[2];
 
   // Bridge control
   always_comb begin
