@@ -202,11 +202,11 @@ others:
   pointer past it, and the read side sees that pointer only through its
   synchronizer, so the tag has been stable for two system cycles when it is
   used,
-* handshake payload: the APB access held in ``elb_apb_regs`` is decoded by
-  the converter end, and the response and the mailbox copy held on the
-  converter side are loaded by the system end. Each word stays still from
-  before its request or acknowledge changes until the other side has
-  answered.
+* handshake payload: the APB access held in ``elb_apb_regs`` is taken into
+  a register of the converter end on every edge, and the response and the
+  mailbox copy held on the converter side are loaded by the system end. Each
+  word stays still from before its request or acknowledge changes until the
+  other side has answered.
 
 The SDC does not declare the clocks asynchronous, because that leaves all of
 these untimed and nothing then keeps the bits of a Gray pointer, or of a
@@ -219,13 +219,16 @@ single-cycle checks. A Gray pointer therefore settles within one capture
 cycle of any change, and a payload word is stable at least one cycle before
 the synchronized request or acknowledge that lets it be used.
 
-The longest crossing is the bridge payload. The address goes from the
-payload flops through the converter end's decode to the store's write port
-and the coefficient state machines, about 45 cells deep and reaching some
-4,800 flops, and in GOS it sets the worst setup slack of ``adc_clk`` at the
-synthesis estimate. The tags and the pointers are short. ``make synth``
-prints the worst slack of each crossing per corner, and the layout check
-fails on a negative one.
+The converter end decodes the access from its payload register, not from
+the system end's flops. Straight from those flops the decode was about 45
+cells deep, into the store's write port and the coefficient state machines,
+and under the one-period bound it missed by 0.25 ns at the synthesis
+estimate in GO. The register costs no cycle, because the payload settles
+within one system period, which is shorter than a converter period, so it is
+in the register by the edge on which the synchronized request rises. The
+longest crossings are now the FIFO tags into the read side's release logic.
+``make synth`` prints the worst slack of each crossing per corner, and the
+layout check fails on a negative one.
 
 Estimator
 ---------
