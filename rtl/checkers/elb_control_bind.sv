@@ -34,6 +34,7 @@ bind elb_reg_bridge elb_reg_bridge_chk u_reg_bridge_chk (
     .sys_conv_addr             (sys_conv_addr),
     .sys_conv_wdata            (sys_conv_wdata),
     .sys_conv_strobe           (sys_conv_strobe),
+    .payload_seen              (payload_q),
     .conv_sys_ack              (conv_sys_ack),
     .conv_sys_ack_tag          (conv_sys_ack_tag),
     .conv_sys_mailbox_request  (conv_sys_mailbox_request),

@@ -1,7 +1,9 @@
 // Converter end of the bridge and mailbox, bound to every elb_reg_bridge
 module elb_reg_bridge_chk
   import elb_pkg::*;
-(
+#(
+    parameter int unsigned PAYLOAD_W = 1 + (APB_ADDR_W - 2) + APB_DATA_W + APB_DATA_W / 8
+) (
     input logic                            clk,
     input logic         [             2:0] rst_n,
     input logic                            request_seen,
@@ -11,6 +13,7 @@ module elb_reg_bridge_chk
     input logic         [  APB_ADDR_W-1:2] sys_conv_addr,
     input logic         [  APB_DATA_W-1:0] sys_conv_wdata,
     input logic         [APB_DATA_W/8-1:0] sys_conv_strobe,
+    input logic         [   PAYLOAD_W-1:0] payload_seen,
     input logic                            conv_sys_ack,
     input logic                            conv_sys_ack_tag,
     input logic                            conv_sys_mailbox_request,
@@ -50,6 +53,12 @@ module elb_reg_bridge_chk
   assert property (@(posedge clk) disable iff (!run) request_seen ##1 request_seen |-> $stable(
       {sys_conv_write, sys_conv_addr, sys_conv_wdata, sys_conv_strobe}
   ));
+
+  // The payload register has caught up by the time the request is seen
+  a_payload_register :
+  assert property (@(posedge clk) disable iff (!run) request_seen |-> payload_seen == {
+      sys_conv_write, sys_conv_addr, sys_conv_wdata, sys_conv_strobe
+  });
 
   // Side effects only while performing a seen request
   a_write_in_access :
