@@ -589,21 +589,26 @@ the unit, so that the tests check it in the simulator:
    * - ``step``
      - ``a_lost_slot_ends`` in ``elb_step_drop_chk``
    * - ``fifo``
-     - ``a_block_whole``, ``a_block_on_offer``, ``a_block_end`` and
-       ``a_beat_kept`` in ``elb_fifo_block_chk``; ``a_ptr_one_bit``,
+     - ``a_block_whole``, ``a_block_on_offer``, ``a_block_end``,
+       ``a_beat_kept``, ``a_break_on_start``, ``a_break_after_cause`` and
+       ``a_break_has_cause`` in ``elb_fifo_block_chk``; ``a_ptr_one_bit``,
        ``a_count_one_bit``, ``a_no_write_when_full``,
        ``a_no_read_when_empty`` and ``a_release_rule`` in ``elb_fifo_chk``;
-       ``a_start_has_user``, ``a_user_outside_block`` and
-       ``a_last_inside_block`` in ``elb_axis_chk``.
-       Order and loss are checked bit for bit by the scoreboard
+       ``a_start_has_user``, ``a_user_outside_block``,
+       ``a_last_inside_block``, ``a_break_with_start`` and
+       ``a_break_after_abort`` in ``elb_axis_chk``.
+       Order and loss are checked bit for bit by the scoreboard. The write
+       side's break checks keep their own list of causes (reset, link loss,
+       a beat offered unlocked, a drop), so they do not restate the RTL's
+       single test of the beat before the block
    * - ``bridge``
      - ``a_answer_tag``, ``a_one_outstanding``, ``a_copy_raises`` and
        ``a_first_copy_quiet`` in ``elb_bridge_answer_chk``;
        ``a_copy_toggles`` in ``elb_mailbox_chk``; ``a_request_held``,
        ``a_request_new_tag`` and ``a_payload_stable`` in
        ``elb_control_chk``; ``a_ack_held``, ``a_ack_echoes_tag``,
-       ``a_mailbox_request_held`` and ``a_mailbox_copy_stable`` in
-       ``elb_reg_bridge_chk``
+       ``a_mailbox_request_held``, ``a_mailbox_copy_stable`` and
+       ``a_payload_register`` in ``elb_reg_bridge_chk``
 
 ``elb_frame_status_chk`` also checks the aligner's state against its
 agreement count as ``FRAME_STATUS`` shows it, from the first edge after
