@@ -484,8 +484,10 @@ channelizer's own rows belong to its documents.
        and after a reset of either domain. It is set at admission when the
        beat before the block was not written, so causes that meet give one
        mark on the first block written.
-     - Assertions in every top-level test (write-side mark against its
-       causes, mark only with bit 0, mark after every read-side reset or
-       abort) and the ``fifo`` proofs (the tracked beat's mark reaches the
-       stream). Directed tests of the mark after lock, a dropped block and
-       each reset are pending, with the reference model of the mark
+     - ``stream_break_lock_drop`` (the mark after lock, after refused blocks
+       and after a relock, and none under backpressure that refuses nothing)
+       and ``stream_break_resets`` (each reset alone, short and long, in
+       mid-traffic), with the model's check of the
+       mark on every block of every test, the checker assertions of the mark
+       on both FIFO sides, and the ``fifo`` proofs (the followed beat's mark
+       reaches the stream)
