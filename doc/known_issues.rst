@@ -69,6 +69,12 @@ Checks not run
        whole layout again). GOS and LVS were not run. ``make pnr`` checks
        routing, the router's DRC count and setup and hold slack at both
        corners.
+   * - equivalence and gate-level simulation since the break mark
+     - not run again. The break mark added tag flops on both FIFO sides and
+       the bridge gained its payload register, so the netlists changed.
+       ``make equiv`` and ``make gls`` were last run on the netlists before
+       these changes, and the README's figures for them are from those runs.
+       ``make synth`` and ``make pnr`` were run on the new netlists.
    * - hold slack before layout
      - reported but not a check. ``make synth`` times hold on the
        synthesized netlist with ideal clocks, no wires and no hold repair,
