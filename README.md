@@ -55,6 +55,10 @@ gain and offset only.
 - 64 x 256 clock-crossing FIFO in eight SRAM macros, Gray pointers in TMR,
   release at a fill level of 16, a two-entry output buffer, and a reset
   handshake so that each domain can be reset alone.
+- A break mark on `tuser[1]` for the first block after any gap in the sample
+  sequence (after lock, a dropped block or a reset of either domain), so that
+  a block counter downstream can tell a gap from a continuous stream.
+- Every path between the two clocks timed against one `sys_clk` period.
 - APB4 registers with wait states for converter-side words, byte strobes,
   range checks, sticky alarms with a mask, a 32-bit status word, and a C
   register header (`sw/elb_tiadc_regs.h`).
@@ -108,6 +112,7 @@ skew).
 | A single upset in one TMR copy changes no output sample | pass | pass | `make test` (`upset_*`, `scrub_single`) |
 | Coefficients stay inside their clamps | pass | pass | `make test` (`lms_runaway`, `lms_runaway_locked`, step checker) |
 | Between lock and loss of lock, whole blocks of L beats with `tuser` and `tlast`, no sample lost or duplicated | pass | pass | `make test` (`stream_*`, `reset_*`), `make formal` (`fifo`) |
+| `tuser[1]` on the first block after lock, a dropped block or a reset of either domain, and on no other block | pass | pass | `make test` (`stream_break_*`, the checkers of both FIFO sides), `make formal` (`fifo`) |
 | Input-to-FIFO latency at most 14 converter cycles | 12 | 7 | `make test` (`dp_latency`) |
 | Correction error within 1 LSB of the floating-point model | 0.24 LSB | 0.05 LSB | `make test` (`dp_float`) |
 | Lock of every loop type within 2^21 = 2,097,152 samples, top level, worst of 8 seeds | offset 724,016, gain 1,250,096, skew 987,056 | offset 592,496, gain 1,250,096 | `make spurs SPUR_SEEDS=8` (and `lms_converge` in `make test`) |
@@ -124,18 +129,20 @@ skew).
 | Every protected word scrubbed within 256 cycles, worst time from an upset to agreeing copies | 37 cycles over 108 upsets | 37 cycles over 84 upsets | `make test` (`scrub_single`) |
 | Re-convergence within 2^27 samples (104.9 ms) after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual, 4 seeds | **missed** for gain: gain back on 1 of 4 seeds (75.9 ms), skew back on 4 of 4 (8.8 to 55.1 ms) | **missed**: gain back on none of 4 seeds | `make reconverge SPUR_SEEDS=4` |
 | The same re-convergence in the loop model, 8 seeds | gain not back on 6 seeds and skew on 1 seed, 2^27 samples after the step | gain not back on 8 seeds | `make loop-model` |
-| No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis | slow +0.21 / +1.40 ns, fast +7.36 / +3.03 ns | slow +0.20 / +1.20 ns, fast +7.40 / +2.95 ns | `make synth` |
-| Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.69 / -0.06 ns, fast -0.25 / -0.10 ns | slow -0.69 / -0.24 ns, fast -0.25 / -0.10 ns | `make synth` |
-| No negative setup / hold slack after layout, slow corner, `adc_clk` | +3.63 / +0.13 ns | +4.22 / +0.25 ns | `make pnr` |
-| The same, slow corner, `sys_clk` | +2.34 / +0.38 ns | +2.34 / +0.32 ns | `make pnr` |
-| The same, fast corner, `adc_clk` | +8.55 / +0.13 ns | +8.66 / +0.15 ns | `make pnr` |
-| The same, fast corner, `sys_clk` | +3.41 / +0.20 ns | +3.41 / +0.20 ns | `make pnr` |
-| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (43.6%) | 0 unrouted, 0 violations (40.0%) | `make pnr` |
-| Cells and area after synthesis, with the macros | 197,664 cells, 3.10 mm² | 78,010 cells, 1.56 mm² | `make synth` |
-| Every triplicated register kept as three copies | 228 registers (7,743 flops) | 206 registers (6,231 flops) | `make synth` |
-| Synthesized netlist proved equal to the RTL | proved | proved | `make equiv` |
-| Routed netlist proved equal to the RTL | proved | proved | `make equiv EQ_NETLIST=routed` |
-| Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass | pass | `make gls` |
+| No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis | slow +0.03 / +1.12 ns, fast +7.33 / +2.93 ns | slow +0.31 / +1.13 ns, fast +7.45 / +2.90 ns | `make synth` |
+| No negative slack on the clock crossings before layout, at most 10.417 ns each way, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.45 / +9.02 ns, fast +8.80 / +9.85 ns | slow +6.33 / +8.95 ns, fast +8.76 / +9.82 ns | `make synth` |
+| Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.69 / -0.09 ns, fast -0.25 / -0.10 ns | slow -0.69 / -0.11 ns, fast -0.25 / -0.10 ns | `make synth` |
+| No negative setup / hold slack after layout, slow corner, `adc_clk` | +3.77 / +0.19 ns | +3.53 / +0.24 ns | `make pnr` |
+| The same, slow corner, `sys_clk` | +2.31 / +0.40 ns | +1.87 / +0.34 ns | `make pnr` |
+| The same, fast corner, `adc_clk` | +8.63 / +0.13 ns | +8.46 / +0.17 ns | `make pnr` |
+| The same, fast corner, `sys_clk` | +3.40 / +0.20 ns | +3.21 / +0.20 ns | `make pnr` |
+| No negative slack on the clock crossings after layout, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.60 / +9.17 ns, fast +8.86 / +9.91 ns | slow +6.62 / +9.13 ns, fast +8.87 / +9.89 ns | `make pnr` |
+| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (43.6%) | 0 unrouted, 0 violations (40.5%) | `make pnr` |
+| Cells and area after synthesis, with the macros | 198,334 cells, 3.11 mm² | 78,754 cells, 1.58 mm² | `make synth` |
+| Every triplicated register kept as three copies | 228 registers (7,947 flops) | 206 registers (6,435 flops) | `make synth` |
+| Synthesized netlist proved equal to the RTL | proved, before the break mark (not repeated) | proved, before the break mark (not repeated) | `make equiv` |
+| Routed netlist proved equal to the RTL | proved, before the break mark (not repeated) | proved, before the break mark (not repeated) | `make equiv EQ_NETLIST=routed` |
+| Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass, before the break mark (not repeated) | pass, before the break mark (not repeated) | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
 | Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (307 lines over both variants, 614 runs) | pass | pass | `make test` |
 | At least 90% of lines and branches, checked over both variants together (90.8% and 95.2%) | lines 91.8%, branches 95.9% | lines 89.6%, branches 94.3% | `make coverage` |
