@@ -70,11 +70,12 @@ Checks not run
        routing, the router's DRC count and setup and hold slack at both
        corners.
    * - equivalence and gate-level simulation since the break mark
-     - not run again. The break mark added tag flops on both FIFO sides and
-       the bridge gained its payload register, so the netlists changed.
-       ``make equiv`` and ``make gls`` were last run on the netlists before
-       these changes, and the README's figures for them are from those runs.
-       ``make synth`` and ``make pnr`` were run on the new netlists.
+     - partly run again. The break mark added tag flops on both FIFO sides
+       and the bridge gained its payload register, so the netlists changed.
+       ``make synth``, ``make pnr`` and ``make equiv`` (both variants) and
+       ``make equiv EQ_NETLIST=routed`` (GO) were run on the new netlists.
+       The routed GOS proof and ``make gls`` were last run on the netlists
+       before these changes, and the README says so beside their figures.
    * - hold slack before layout
      - reported but not a check. ``make synth`` times hold on the
        synthesized netlist with ideal clocks, no wires and no hold repair,

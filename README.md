@@ -140,8 +140,8 @@ skew).
 | Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (43.6%) | 0 unrouted, 0 violations (40.5%) | `make pnr` |
 | Cells and area after synthesis, with the macros | 198,334 cells, 3.11 mm² | 78,754 cells, 1.58 mm² | `make synth` |
 | Every triplicated register kept as three copies | 228 registers (7,947 flops) | 206 registers (6,435 flops) | `make synth` |
-| Synthesized netlist proved equal to the RTL | proved, before the break mark (not repeated) | proved, before the break mark (not repeated) | `make equiv` |
-| Routed netlist proved equal to the RTL | proved, before the break mark (not repeated) | proved, before the break mark (not repeated) | `make equiv EQ_NETLIST=routed` |
+| Synthesized netlist proved equal to the RTL | proved | proved | `make equiv` |
+| Routed netlist proved equal to the RTL | proved, before the break mark (not repeated) | proved | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass, before the break mark (not repeated) | pass, before the break mark (not repeated) | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
 | Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (307 lines over both variants, 614 runs) | pass | pass | `make test` |
