@@ -511,7 +511,9 @@ target, a missing status file included.
      - blocks enter the RAM whole and only on a block start offered while
        locked, no entry is overwritten before it is read or read before it
        is written, every beat leaves the stream once and in order with
-       ``tuser`` and ``tlast`` at its block's ends, a block is released only
+       ``tuser[0]`` and ``tlast`` at its block's ends and ``tuser[1]`` only
+       with ``tuser[0]``, the followed beat carries the break mark exactly
+       when the beat before its block was not written, a block is released only
        at the fill level or once its last beat is in, and the Gray counters
        change by at most one bit per edge. The cover run shows a whole block
        reaching the stream and a dropped block within the same depth
@@ -587,21 +589,26 @@ the unit, so that the tests check it in the simulator:
    * - ``step``
      - ``a_lost_slot_ends`` in ``elb_step_drop_chk``
    * - ``fifo``
-     - ``a_block_whole``, ``a_block_on_offer``, ``a_block_end`` and
-       ``a_beat_kept`` in ``elb_fifo_block_chk``; ``a_ptr_one_bit``,
+     - ``a_block_whole``, ``a_block_on_offer``, ``a_block_end``,
+       ``a_beat_kept``, ``a_break_on_start``, ``a_break_after_cause`` and
+       ``a_break_has_cause`` in ``elb_fifo_block_chk``; ``a_ptr_one_bit``,
        ``a_count_one_bit``, ``a_no_write_when_full``,
        ``a_no_read_when_empty`` and ``a_release_rule`` in ``elb_fifo_chk``;
-       ``a_start_has_user``, ``a_user_outside_block`` and
-       ``a_last_inside_block`` in ``elb_axis_chk``.
-       Order and loss are checked bit for bit by the scoreboard
+       ``a_start_has_user``, ``a_user_outside_block``,
+       ``a_last_inside_block``, ``a_break_with_start`` and
+       ``a_break_after_abort`` in ``elb_axis_chk``.
+       Order and loss are checked bit for bit by the scoreboard. The write
+       side's break checks keep their own list of causes (reset, link loss,
+       a beat offered unlocked, a drop), so they do not restate the RTL's
+       single test of the beat before the block
    * - ``bridge``
      - ``a_answer_tag``, ``a_one_outstanding``, ``a_copy_raises`` and
        ``a_first_copy_quiet`` in ``elb_bridge_answer_chk``;
        ``a_copy_toggles`` in ``elb_mailbox_chk``; ``a_request_held``,
        ``a_request_new_tag`` and ``a_payload_stable`` in
        ``elb_control_chk``; ``a_ack_held``, ``a_ack_echoes_tag``,
-       ``a_mailbox_request_held`` and ``a_mailbox_copy_stable`` in
-       ``elb_reg_bridge_chk``
+       ``a_mailbox_request_held``, ``a_mailbox_copy_stable`` and
+       ``a_payload_register`` in ``elb_reg_bridge_chk``
 
 ``elb_frame_status_chk`` also checks the aligner's state against its
 agreement count as ``FRAME_STATUS`` shows it, from the first edge after
@@ -639,13 +646,16 @@ These runs stay outside CI because each takes from minutes to an hour.
      - What it checks
    * - ``make synth``
      - both variants at full size with the SRAM macros at the slow corner:
-       cells, area, setup slack per clock, and the flops of every
-       triplicated register kept as three copies (``syn/tmr_count.py``)
+       cells, area, setup slack per clock and per clock crossing at both
+       corners, and the flops of every triplicated register kept as three
+       copies (``syn/tmr_count.py``). An SDC line that synthesis could not
+       apply fails the target
    * - ``make pnr``
      - each synthesized netlist placed and routed whole under the OpenROAD
        flow with ``syn/pnr/``, then ``syn/pnr/check.tcl``: every net routed,
        no router DRC violation, and no negative setup or hold slack for
-       either clock at the slow and the fast corner
+       either clock, nor setup slack on either clock crossing, at the slow
+       and the fast corner
    * - ``make equiv``
      - the synthesized netlist of each variant equal to its RTL, and with
        ``EQ_NETLIST=routed`` the routed netlist
