@@ -417,6 +417,15 @@ composite peak, with random mismatches of up to ±3% gain, ±48 LSB offset and
 ±1% of Ts skew per sub-converter, noise and 12-bit quantization, and every
 register at its reset value except ``FRAME_CFG`` and ``LOOP_CTRL``.
 
+While the loops run, every tone of the test multitone is detuned from the
+bins of the 16,384-point record by 0.1 to 0.4 of a bin (a different fraction
+per tone). The tones sit exactly on bins only for the records that measure
+the spurs, which are taken with every loop held. Tones on bins repeat every
+16,384 samples, a multiple of 4, so each beat boundary would see a fixed set
+of phases and the gap magnitudes of the skew decision would carry a fixed
+bias of 0.1 to 0.6% of Ts (about 10% for a pair of tones mirrored about
+fs/4).
+
 .. list-table::
    :header-rows: 1
 
@@ -431,10 +440,12 @@ register at its reset value except ``FRAME_CFG`` and ``LOOP_CTRL``.
    * - lock
      - every enabled loop type locked within 2^21 samples
    * - interleaving spurs (GOS)
-     - at or below -66 dBc on a 16,384-point FFT of the output after 2^28
-       samples. An image spur is measured against the tone that produces it,
-       and an offset spur at a multiple of fs/4 against the total signal
-       power
+     - at or below -66 dBc after 2^30 samples with the loops running, on a
+       16,384-point FFT of the output averaged coherently over 16 consecutive
+       records with every loop held. An image spur is measured against the
+       tone that produces it, and an offset spur at a multiple of fs/4
+       against the total signal power. The figure of a single record and
+       both figures after 2^28 samples are reported beside it
    * - robustness
      - with the input removed, over-range on more than 1 beat in 16, or a
        lone tone at fs/4, no coefficient moves by more than 4 steps in 2^20
@@ -447,6 +458,40 @@ register at its reset value except ``FRAME_CFG`` and ``LOOP_CTRL``.
      - after the loops have settled (2^27 samples), a step of +0.5% gain or
        +0.3% of Ts skew on one sub-converter is corrected to within twice the
        settled residual of that coefficient within 2^27 samples of the step
+
+Departures from the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two rules above and in `Estimator`_ differ from the requirements. Both
+come from the loop model and the design review (review SR-3 and SR-5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Departure
+     - Reason
+   * - the skew loop's reference is the mean of the skew set, not
+       sub-converter 0. s_0 takes its own decision like s_1 to s_3, and
+       centring holds the set's mean within its dead band. Sub-converter 0
+       stays the reference of the gain loop
+     - the skew decision of sub-converter k follows 2 s_k - s_(k-1) -
+       s_(k+1), a Laplacian on the ring of four sub-converters. With s_0
+       pinned, the mode in which s_1 to s_3 move together against s_0 has
+       an eigenvalue of 0.59 against 2 for a lone coefficient and set the
+       worst seeds of the spur figure. With s_0 deciding, the modes have
+       eigenvalues 2, 2 and 4 and the slow one settles about three times
+       faster. The mean itself is a pure delay of the whole stream by a
+       fraction of a sample and adds no interleaving error
+   * - the spur figure is averaged coherently over 16 records and taken
+       after 2^30 samples
+     - a single record of the test multitone reads -69.5 to -71.7 dBc at the
+       image bins from noise and quantization alone, so a true -66 dBc spur
+       reads about -64.8 dBc, and up to -62 dBc when the noise adds in phase.
+       Averaging 16 records with the tones on bins lowers the noise in each
+       bin by 12 dB, leaves every spur as it is and puts the floor without
+       mismatch near -82 dBc. With tracking exponents near 20 the gears
+       reach their last step after about 2^27.7 samples, and the loops need
+       about as long again to settle there. The target stays -66 dBc
 
 Register map
 ------------
@@ -633,6 +678,11 @@ constants.
      - RW
      - 0x08000800
      - centring dead bands
+   * - 0x190
+     - ``ALPHA_CFG``
+     - RW
+     - 0x00000000
+     - gain-leak term of the skew decision
    * - 0x200
      - ``OVR_CAPTURE``
      - W1C
@@ -692,10 +742,10 @@ constants.
 
 Coefficient c of ``LOOP_STATE[c]`` and ``LOOP_GEAR[c]`` is an offset for
 c = 0..3, a gain for c = 4..7 and a skew for c = 8..11, sub-converter c mod 4.
-The reset column names them by kind, and a reference is g_0 or s_0 (c = 4 and
-8), which has no loop state and reads 0. In GO the ``SKEW``, ``SNAP_SKEW``,
-``LOOP_STATE`` and ``LOOP_GEAR`` addresses of the skews (c = 8..11) are not
-mapped.
+The reset column names them by kind, and the reference is g_0 (c = 4), which
+has no loop state and reads 0. s_0 (c = 8) is a skew like the others. In GO
+the ``SKEW``, ``SNAP_SKEW``, ``LOOP_STATE`` and ``LOOP_GEAR`` addresses of the
+skews (c = 8..11) are not mapped.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -797,6 +847,15 @@ CHANGE_CFG    11:0  LENGTH        RW     1024           change block length C, 1
 CHANGE_CFG    27:16 BOUND         RW     176            change bound E, 1 to C - 1 steps
 CENTRE_CFG    15:0  GAIN          RW     2048           dead band of the gain set, raw units
 CENTRE_CFG    31:16 SKEW          RW     2048           dead band of the skew set, raw units
+ALPHA_CFG     3:0   SHIFT0        RW     0              e_0 of term 0, 1 to 12 when ON0 is 1
+ALPHA_CFG     6     NEG0          RW     0              term 0 is -2^-e_0, not +2^-e_0
+ALPHA_CFG     7     ON0           RW     0              term 0 is in use
+ALPHA_CFG     11:8  SHIFT1        RW     0              the same for term 1
+ALPHA_CFG     14    NEG1          RW     0              the same for term 1
+ALPHA_CFG     15    ON1           RW     0              the same for term 1
+ALPHA_CFG     19:16 SHIFT2        RW     0              the same for term 2
+ALPHA_CFG     22    NEG2          RW     0              the same for term 2
+ALPHA_CFG     23    ON2           RW     0              the same for term 2
 OVR_CAPTURE   3:0   OVER_RANGE    W1C    0              bit k set when a sample of sub-converter
                                                         k was over range
 FRAME_STATUS  1:0   STATE         RO     0              0 SEARCH, 1 CONFIRM, 2 LOCKED
@@ -846,7 +905,8 @@ LOOP_GEAR     29:12 DWELL         RO     0              dwell count
 The reset value of ``LOOP_STATE[c]`` shows the acquisition exponent of its
 loop type. The defaults of ``LOOP_ACQ``, ``LOOP_TRACK``, ``LOCK_CFG``,
 ``DWELL_CFG``, ``CHANGE_CFG`` and ``CENTRE_CFG`` were chosen with the NumPy
-loop model (``dv/model/loop_model.py``). A ``CENTRE_CFG`` dead band under
+loop model (``dv/model/loop_model.py``). ``ALPHA_CFG`` resets to 0, which
+leaves the alpha term of the skew decision off. A ``CENTRE_CFG`` dead band under
 2 · 2^(20-a) lets the set swing by one common step every window. The
 ``sw/elb_tiadc_regs.h`` header gives every register's offset and reset value
 and every field's shift and mask under the names of this table
@@ -864,11 +924,13 @@ are checked against the clamps in `Number formats`_: gain as an unsigned
 whose upper bytes do not sign-extend bit 16 is out of range. ``FRAME_CFG``
 needs 1 ≤ L ≤ 32 and M ≥ 1. The loop and monitor words need every field inside
 the range given in its row, checked on the merged value before the bits that
-no field covers are dropped. ``LOCK_CFG`` also needs B ≤ N_lock, and
+no field covers are dropped. ``ALPHA_CFG`` needs 1 ≤ SHIFTt ≤ 12 for every
+term t whose ONt bit is 1, and takes any SHIFTt and NEGt of a term that is
+not in use. ``LOCK_CFG`` also needs B ≤ N_lock, and
 ``CHANGE_CFG`` needs E < C. Note that with an odd N_lock and B = 0 no lock
 block can pass. ``LOOP_CTRL`` and ``CENTRE_CFG`` accept any value. In GO the
-skew fields of ``LOOP_ACQ``, ``LOOP_TRACK``, ``DWELL_CFG`` and ``CENTRE_CFG``
-are stored and checked as in GOS and have no effect. A ``MON_OVR`` count above
+skew fields of ``LOOP_ACQ``, ``LOOP_TRACK``, ``DWELL_CFG`` and ``CENTRE_CFG``,
+and ``ALPHA_CFG``, are stored and checked as in GOS and have no effect. A ``MON_OVR`` count above
 the short window's length never trips by itself, and the leaky level still
 does.
 
@@ -1080,11 +1142,13 @@ Estimator
 The estimator learns the coefficients from the corrected output. Each loop
 forms one decision per beat, sums the decisions over a window of 256 counted
 beats, and at the end of the window moves each of its coefficients by one
-step in the direction of the sum. Sub-converter 0 is the reference for gain
-and skew, so g_0 and s_0 are not driven by decisions. Instead, each gain and
-skew window ends with a common centring move that shifts all four
-coefficients of the type by the same step when their summed deviation leaves
-a dead band. All four offsets adapt. GO has the offset and gain loops only.
+step in the direction of the sum. Sub-converter 0 is the reference for gain,
+so g_0 is not driven by decisions. All four offsets and all four skews take
+their own decisions, and the reference of the skews is the mean of the set.
+Each gain and skew window ends with a common centring move that shifts all
+four coefficients of the type by the same step when their summed deviation
+leaves a dead band, which keeps g_0 near the middle of the gains and the mean
+of the skews near zero. GO has the offset and gain loops only.
 
 After lock, each coefficient gears down its step on a dwell schedule towards
 the tracking exponent, and a long change-detection block climbs back up the
@@ -1111,24 +1175,81 @@ whether or not the FIFO admits it. Within a beat, group j (j = 0..3) is lanes
    * - gain, k = 1..3
      - ``Σ_j sign(|y_0| - |y_k|)``
      - raises g_k
-   * - skew, k = 1..3 (GOS)
-     - ``Σ_j (|y_k - y_(k-1)| - |y_(k+1) - y_k|)``, where y_(k+1) of
-       sub-converter 3 is y_0 of the next group, and for group 3 that is
-       lane 0 of the next beat
+   * - skew, k = 0..3 (GOS)
+     - ``Σ_j (|y_k - y_(k-1)| - |y_(k+1) - y_k|)`` plus the alpha value
+       below, where y_(k-1) of sub-converter 0 is y_3 of the previous group
+       (lane 15 of the previous beat for group 0), and y_(k+1) of
+       sub-converter 3 is y_0 of the next group (lane 0 of the next beat for
+       group 3)
      - lowers s_k, because a larger left gap means that sub-converter k
        samples late and y = v + s·d
 
 A beat's offset and gain decision for one sub-converter lies in -4..4 and
 their window sums in -1024..1024. The skew decision is a sum of magnitudes,
-not of signs: each term lies in -65535..65535, a beat's decision in
--262140..262140, and the window sum is a signed 28-bit number.
+not of signs.
 
-The skew term of sub-converter 3 in group 3 of a beat (the boundary term,
-which reads lane 0 of the next beat) is dropped, so that both of its
-magnitudes count as 0, when the next beat is gated: when any over-range bit
-of the next beat is set, or the monitor gate is up in the cycle in which the
-next beat is at the datapath output. A clipped neighbour always shortens the
-gap, so keeping such a term would push s_3 one way.
+Skew parts
+~~~~~~~~~~
+
+The skew decision of a beat is built from parts, each a set of groups J:
+
+* sub-converters 1 and 2 have one part, groups 0..3;
+* sub-converter 0 has an inner part, groups 1..3, and a boundary part, group
+  0, which reads lane 15 of the previous beat;
+* sub-converter 3 has an inner part, groups 0..2, and a boundary part, group
+  3, which reads lane 0 of the next beat.
+
+The value of a part is its gap sum plus its alpha value. The gap sum is
+``G = Σ_(j in J) (|y_k - y_(k-1)| - |y_(k+1) - y_k|)``. With
+``P = Σ_(j in J) |y_(k+1)|`` and ``N = Σ_(j in J) |y_(k-1)|``, taken over the
+same samples, the alpha value is
+
+``A = Σ_t σ_t ((P >> e_t) - (N >> e_t))``, t = 0..2,
+
+where σ_t is 0 when ``ALPHA_CFG`` term t is not in use (ONt = 0), +1 when it
+is in use with NEGt = 0 and -1 with NEGt = 1, and e_t is its SHIFTt. P and N
+are not negative, and ``>>`` drops the low bits (a floor). So the part adds
+about α (P - N) with α = Σ_t σ_t 2^-e_t, and the floors of P and N cancel on
+average. The decision of a beat is the sum of the values of its parts that
+are kept (below). For example, ``ALPHA_CFG`` = 0x00C48281 sets α = 2^-1 +
+2^-2 - 2^-4 = 0.6875, and with ``ALPHA_CFG`` = 0 (the reset value) the alpha
+values are 0 and the decision is the gap sum alone.
+
+The alpha value is there to cancel a leak of gain error into skew: with
+gains g, the decision of k picks up about (g_(k-1) - g_(k+1)) / 2 of the
+mean gap, and ``α (|y_(k+1)| - |y_(k-1)|)`` has the mean α L (g_(k+1) -
+g_(k-1)), with L the mean level. α near the mean gap over twice the mean
+level cancels it (about 0.7 on the test multitone).
+
+Each magnitude difference of a gap sum lies in -65535..65535, and each
+alpha value within ±196608, because e_t is at least 1. A beat's decision
+lies in -458748..458748, and the window sum is a signed 28-bit number that
+never wraps. A beat's parts all use ``ALPHA_CFG`` as voted in the cycle in
+which the beat is at the datapath output, the boundary part of sub-converter
+3 included.
+
+Boundary parts
+~~~~~~~~~~~~~~
+
+A beat is clean for skew when, in the cycle in which it is at the datapath
+output, the skew loop is enabled and not held, the monitor gate is down and
+none of its over-range bits is set, and when it is not settling (see `Step
+sequence`_). The boundary part of s_0 in a beat is dropped when the previous
+beat is not clean, and the boundary part of s_3 when the next beat is not
+clean. A dropped part adds nothing: both of its gaps and its alpha value go
+together. A clipped neighbour always shortens a gap and a settling one was
+corrected with other coefficients, and dropping one gap of a part while
+keeping the other would bias the decision by about 1.7e-3 per dropped part in
+a window.
+
+A beat that is counted for skew has no over-range bit in either neighbour
+(below), so in a counted beat a boundary part is dropped only for the gate,
+the hold, the enable or the settling of the neighbour. For example, the
+first counted beat after a step sequence always drops the boundary part of
+s_0, because the beat before it was settling, and the beat that closes a
+window of any loop type always drops the boundary part of s_3, because the
+beat after it is settling. A clean neighbour that is itself skipped because
+of an over-range bit in its other neighbour does not drop anything.
 
 Counted beats and windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1167,7 +1288,7 @@ order:
 1. decision slots of the offsets 0..3
 2. decision slots of the gains 1..3
 3. centring slots of the gains 0..3
-4. decision slots of the skews 1..3
+4. decision slots of the skews 0..3
 5. centring slots of the skews 0..3
 
 A slot takes one cycle, two when it also writes a snapshot, and more when it
@@ -1235,17 +1356,18 @@ its centring slots write nothing. The centring slots of a type also write
 nothing in a window when, in the values registered on edge C + 1, any
 coefficient of the set moved by the common step in the centring direction
 would end at or beyond a bound of its range. Without this rule centring could
-hold g_0 or s_0 at a bound for ever, where neither a clamp run nor a runaway
-would ever see it, while the decision slots pushed the other three back.
+hold g_0 at a bound for ever, where neither a clamp run nor a runaway would
+ever see it, while the decision slots pushed the other three back.
 
-The centring slot of sub-converter 0 is followed by a snapshot cycle, which
-copies g_0 (or s_0) into its snapshot word like any other snapshot, when
-every decision-driven coefficient of the type is LOCKED in the centring
-slot's cycle and g_0 (s_0) is not at a bound. This keeps the snapshots of the
-two reference coefficients in step with the set.
+The centring slot of g_0 is followed by a snapshot cycle, which copies g_0
+into its snapshot word like any other snapshot, when every decision-driven
+gain is LOCKED in the centring slot's cycle and g_0 is not at a bound. This
+keeps the snapshot of the reference gain in step with the set. The centring
+slot of s_0 has no snapshot cycle, because s_0 takes its snapshots from its
+own loop state like s_1 to s_3.
 
 The common exponent of a type is the smallest exponent in use among its
-decision-driven coefficients (gains 1..3 or skews 1..3), which is the
+decision-driven coefficients (gains 1..3 or skews 0..3), which is the
 coarsest step, also registered on edge C + 1. Moving all four coefficients
 by the same amount leaves the ratios of the gains almost unchanged (by at
 most 12% of one step within the clamps, and about 6% at the ±3% mismatch of
@@ -1260,12 +1382,12 @@ any other step.
 Loop state
 ~~~~~~~~~~
 
-Each decision-driven coefficient (offsets 0..3, gains 1..3 and skews 1..3)
+Each decision-driven coefficient (offsets 0..3, gains 1..3 and skews 0..3)
 has a state machine, ACQUIRE or LOCKED, with an alternation run, a clamp run,
 a lock block (a step count and a net movement), a gear, a dwell count, a
 change block (a step count and a net movement) and a drop count. Its reset
 state is ACQUIRE with every counter, the gear and the drop count at zero.
-g_0 and s_0 have no loop state.
+g_0 has no loop state.
 
 The exponent in use is n = max(a, min(a + gear, t)), where a and t are the
 loop type's fields of ``LOOP_ACQ`` and ``LOOP_TRACK``. D is the loop type's
@@ -1418,7 +1540,7 @@ Scrubber
 Every store word (coefficients, snapshots and configuration) has three
 copies that change only on a granted write, which lands in all three on one
 edge. Consumers see the bitwise majority vote. The scrubber visits the words
-one per cycle in index order, 0 to 35 and again (the indices of the store
+one per cycle in index order, 0 to 36 and again (the indices of the store
 words are their register offsets from 0x100 divided by 4), and covers every
 word within 256 ``adc_clk`` cycles. It reads the three copies of a word on
 one edge, compares them in the next cycle and makes its write, if any, on the
