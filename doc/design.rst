@@ -180,24 +180,73 @@ same corrected beat, so it sees every beat whether or not the FIFO takes it.
 It has two parts with a narrow interface between them: the vote unit hands
 the step engine the sign of each closed window sum, and nothing else.
 
-The vote unit (``elb_lms_vote``) turns each beat into ten decisions (four
-offsets, three gains and three skews). Offset and gain decisions are small
-sign counts. The skew decision is a sum of magnitudes,
-``|y_k - y_(k-1)| - |y_(k+1) - y_k|`` over the four groups, which carries 1.2 to 1.5 times the
-signal-to-noise ratio of a sign vote and still needs no multiplier. Its
-window sum is 28 bits, triplicated like every other sum. The last group's
-skew term of sub-converter 3 reads lane 0 of the next beat, so the unit holds
-one beat back, and the magnitude sums take two more register stages than the
-sign counts. We delay the offset and gain decisions by the same two stages,
-so all three loop types enter their sums on the same edge and the settling
-rule stays one rule. The skew loop also skips the beats next to an
-over-range beat, and drops the boundary term when the next beat is gated,
-because a clipped neighbour always shortens one gap and would push s_3 one
-way.
+The vote unit (``elb_lms_vote``) turns each beat into eleven decisions
+(four offsets, three gains and four skews). Offset and gain decisions are
+small sign counts. The skew decision is a sum of magnitudes,
+``|y_k - y_(k-1)| - |y_(k+1) - y_k|`` over the four groups, which carries
+1.2 to 1.5 times the signal-to-noise ratio of a sign vote and still needs no
+multiplier. Its window sum is 28 bits, triplicated like every other sum.
+
+Since the third design s_0 takes its own decision, because with s_0 pinned
+the mode of s_1 to s_3 moving together against it was held back only by
+sub-converters 1 and 3 and set the worst seeds. The skews now form a ring:
+each decision follows 2 s_k - s_(k-1) - s_(k+1), the non-common modes have
+eigenvalues 2, 2 and 4 instead of 0.59, 2 and 3.41, and the common mode is a
+pure delay that centring holds near zero. The first group's term of s_0
+reads lane 15 of the previous beat and the last group's term of s_3 reads
+lane 0 of the next one. We keep those two groups apart as boundary parts and
+build every decision in four stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Contents
+   * - 1
+     - the 16 gaps of the beat (gap 0 against lane 15 of the previous beat)
+       and the 16 levels ``|y|``
+   * - 2
+     - per part, the four-term sums of left gaps, right gaps, plus levels
+       and minus levels (18 bits)
+   * - 3
+     - per part, the gap difference, and for each alpha term the shifted
+       level difference. The boundary part of s_3 takes its right gap and
+       plus level from stage 1, which by then holds the next beat
+   * - 4
+     - the part values, and s_0 and s_3 with and without their boundary
+       parts (20 bits, one multi-operand sum each)
+
+At the entry edge each window sum adds one 20-bit value, and for s_0 and s_3
+a mux picks the value with or without the boundary part. A boundary part is
+kept only when the beat across the boundary is clean (enabled, not held, not
+gated, not over range and not settling). The beat before the entry stage
+entered on the last edge, so its flag is a register. The beat after it only
+learns at this edge whether a close starts a sequence, so its flag looks one
+edge ahead at the close, the sequence flag and the settle count. That is the
+late path of the unit: the window count compare, the close, one OR and the
+select of a 20-bit mux in front of the 28-bit add. Dropping the whole part,
+both gaps and the alpha value, matters: keeping one gap of a dropped pair
+biased s_0 by about 1.7e-3 per dropped term, near -64 dBc at the fs/4 image,
+and the first counted beat after every sequence drops one.
+
+The alpha value cancels the leak of gain error into skew (a decision picks
+up (g_(k-1) - g_(k+1)) / 2 of the mean gap). Each part adds
+Σ_t σ_t ((P >> e_t) - (N >> e_t)) with P and N the summed levels of the
+right and left neighbours, so α has at most three signed powers of two and
+the loop stays free of multipliers. Shifting the part sums, not each level,
+needs 36 shifters instead of 54, and the floors of P and N cancel on
+average. ``ALPHA_CFG`` travels with its beat through three registers, so a
+write never splits a beat. The reset value 0 leaves the term off.
+
+The magnitude sums take four register stages in all, and we delay the
+offset and gain decisions by the same four, so all three loop types enter
+their sums on the same edge and the settling rule stays one rule. The skew
+loop also skips the beats next to an over-range beat, because the
+differentiator reads them.
 
 The step engine (``elb_lms_step``) registers the close and then walks the
 slots of the types that closed through the store's single write port: the
-decision slots of offsets 0..3, gains 1..3 and skews 1..3, and after each of
+decision slots of offsets 0..3, gains 1..3 and skews 0..3, and after each of
 the gain and skew groups four centring slots. A slot reads the voted word,
 adds or subtracts the step, clamps, and requests the write in the same
 cycle, so nothing else can land between the read and the write. To fit that
@@ -217,7 +266,10 @@ set is compared with a dead band once per window, and outside it all four
 coefficients move by one common step of the coarsest exponent in use. A
 common gain step changes the gain ratios by at most 12% of a step within the
 clamps (about 6% at the mismatch corners of the requirements), and a common
-skew step is a pure delay. ``elb_lms_centre`` registers the deviations, the
+skew step is a pure delay. For skew, centring is what holds the reference:
+s_0 decides like the others and the set's mean is kept inside the dead band.
+Only g_0 is still a reference without loop state, and only its centring slot
+takes a snapshot. ``elb_lms_centre`` registers the deviations, the
 largest and smallest coefficient of each set and the common exponent with
 the close, and the direction one edge later. The chain does not fit one
 cycle, and the first centring slot comes at least three slots after the

@@ -455,3 +455,75 @@ requirements and the text under review.
      - low
      - Text corrected.
      - None, a correction of the text with nothing to run
+
+Skew reference review
+---------------------
+
+The second design missed the spur target, with a worst image spur of 8 seeds
+of -60.9 dBc at the top level and -59.4 dBc in the loop model after 2^28
+samples. The loop model pointed at the mode in which s_1 to s_3 move together
+against a pinned s_0. The estimator was changed again (s_0 takes its own skew
+decision, boundary parts are dropped whole, an optional alpha term, the spur
+figure averaged over records), and one reviewer who had no part in the change
+read the requirements, the changed plan and the loop model's figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - Tones on bins of a 16,384-sample record repeat every 16,384 samples,
+       a multiple of 4, so each boundary sees fixed phases: 0.1 to 0.6% of
+       skew bias (-37 to -55 dBc), and about 10% for mirrored tone pairs,
+       past the clamp, with every skew cycling through runaway.
+     - high
+     - The tones are detuned by 0.1 to 0.4 of a bin while the loops run and
+       sit on bins only for the records, taken with the loops held. The
+       specification states it as part of the test signal.
+     - The spur harness and the loop model, which detune the tones
+   * - SR-2
+     - Gain ratio errors leak into skew. 553 ppm on g_1 against -553 ppm on
+       g_3 gives -62.6 dBc, and the s_0 decision does not change it. Even
+       200 ppm rms of gain error gives about -68.7 dBc worst of 8 seeds.
+     - high
+     - The leak is budgeted and the loop model reports its share. The skew
+       parts add the alpha value Σ_t σ_t ((P >> e_t) - (N >> e_t)), with
+       α of up to three signed powers of two in ``ALPHA_CFG`` (reset 0, the
+       term off).
+     - The loop model with and without the term; ``a_decision`` in
+       ``elb_lms_vote_chk`` recomputes every part with the term
+   * - SR-3
+     - The best step after 57,600 windows is below 2^-20, and gain and skew
+       were still at gears 7 and 6 after 2^28 samples, so the figure was
+       taken before the loops settled.
+     - high
+     - The spur figure is taken after 2^30 samples, and the 2^28 figure is
+       reported beside it.
+     - The loop model and the top-level spur run at both points
+   * - SR-4
+     - Dropping only the left gap of s_0's first group when the previous beat
+       was not counted keeps its partner and biases s_0 by about 1.7e-3 per
+       dropped term, an error near -64 dBc at the fs/4 image on every seed.
+       It fires in every window if the beats skipped after a step sequence
+       count.
+     - medium
+     - Both gaps and the alpha value of a boundary part are dropped when the
+       beat across the boundary is not clean (gated, over range, held,
+       disabled or settling), for s_0's first group and s_3's last group
+       alike.
+     - ``a_decision`` in ``elb_lms_vote_chk`` on every counted beat of every
+       GOS test; directed tests with the previous beat gated, held and
+       skipped, and with sparse clipping of lane 15
+   * - SR-5
+     - Averaging 16 records changes how the requirements' figure is read. On
+       one record a true -66 dBc spur reads about -64.8 dBc, up to -62 dBc.
+     - medium
+     - The averaged figure is pass or fail, and the single-record figure is
+       reported beside it. The specification lists the averaging as a
+       departure with its reason, and the target stays -66 dBc.
+     - The spur run, reporting both figures and its floor without mismatch
