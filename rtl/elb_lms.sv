@@ -42,6 +42,7 @@ module elb_lms
   logic      [CHANGE_COUNT_W-1:0]                   cfg_change_bound;
   logic      [ CENTRE_BAND_W-1:0]                   cfg_gain_band;
   logic      [ CENTRE_BAND_W-1:0]                   cfg_skew_band;
+  alpha_cfg_t                                       cfg_alpha;
   logic      [  LOCK_COUNT_W-1:0]                   cfg_alternations;
   logic      [  LOCK_COUNT_W-1:0]                   cfg_runaway;
   logic      [         COEFS-1:0][STORE_DATA_W-1:0] store_step_coef;
@@ -72,6 +73,7 @@ module elb_lms
   assign cfg_change_bound = store_lms_word[WORD_CHANGE_CFG][CHANGE_CFG_BOUND_LSB+:CHANGE_COUNT_W];
   assign cfg_gain_band = store_lms_word[WORD_CENTRE_CFG][CENTRE_CFG_GAIN_LSB+:CENTRE_BAND_W];
   assign cfg_skew_band = store_lms_word[WORD_CENTRE_CFG][CENTRE_CFG_SKEW_LSB+:CENTRE_BAND_W];
+  assign cfg_alpha = alpha_terms(store_lms_word[WORD_ALPHA_CFG]);
 
   // Lock and runaway limits
   assign cfg_block_steps = store_lms_word[WORD_LOCK_CFG][LOCK_CFG_STEPS_LSB+:LOCK_COUNT_W];
@@ -95,6 +97,7 @@ module elb_lms
       .mon_lms_gate   (mon_lms_gate),
       .cfg_enable     (cfg_enable),
       .cfg_hold       (cfg_hold),
+      .cfg_alpha      (cfg_alpha),
       .step_vote_done (step_vote_done),
       .vote_step_close(vote_step_close),
       .vote_step_sign (vote_step_sign),

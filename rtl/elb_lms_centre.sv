@@ -2,7 +2,7 @@
 //
 // At a close we compare the summed deviation of each set with its dead band, note the largest
 // and smallest coefficient of the set, and take the coarsest exponent in use among the type's
-// decision-driven coefficients as the common step. All of it is registered with the close. One
+// decision-driven coefficients (gains 1..3, skews 0..3) as the common step. All of it is registered with the close. One
 // edge later we check whether the common step would take the largest or smallest coefficient
 // to a bound and register the direction. The whole chain does not fit one cycle, and the
 // direction is in place long before the first centring slot, which follows at least three
@@ -21,7 +21,7 @@ module elb_lms_centre
     input  logic      [CENTRE_BAND_W-1:0]                 cfg_gain_band,
     input  logic      [CENTRE_BAND_W-1:0]                 cfg_skew_band,
     input  logic      [      SUBADCS-1:1][EXPONENT_W-1:0] coef_centre_gain_exponent,
-    input  logic      [      SUBADCS-1:1][EXPONENT_W-1:0] coef_centre_skew_exponent,
+    input  logic      [      SUBADCS-1:0][EXPONENT_W-1:0] coef_centre_skew_exponent,
     output sum_sign_e                                     centre_step_gain_dir,
     output sum_sign_e                                     centre_step_skew_dir,
     output logic      [      SHIFT_W-1:0]                 centre_step_gain_shift,
@@ -103,12 +103,13 @@ module elb_lms_centre
     return at_least(TREE_COMPARE_W'(a), TREE_COMPARE_W'(b)) ? b : a;
   endfunction
 
-  // Coarsest step of three, the smallest exponent
+  // Coarsest step of the decision-driven coefficients, the smallest exponent. Gains start at
+  // sub-converter 1 and skews at 0.
   function automatic logic [SHIFT_W-1:0] coarsest(
-      input logic [SUBADCS-1:1][EXPONENT_W-1:0] exponents);
+      input logic [SUBADCS-1:0][EXPONENT_W-1:0] exponents, input int unsigned first);
     logic [EXPONENT_W-1:0] lowest;
-    lowest = exponents[1];
-    for (int unsigned sub = 2; sub < SUBADCS; sub++) begin
+    lowest = exponents[SUBADCS-1];
+    for (int unsigned sub = first; sub < SUBADCS - 1; sub++) begin
       if (exponents[sub] < lowest) lowest = exponents[sub];
     end
     return SHIFT_W'(EXPONENT_W'(STEP_UNIT_SHIFT) - lowest);
@@ -202,10 +203,10 @@ module elb_lms_centre
   // The sets, the bands and the exponents as they stand at the close
   always_comb begin
     view_d = VIEW_RESET;
-    view_d.gain =
-        set_view(gain_set, VALUE_W'(GAIN_ONE), cfg_gain_band, coarsest(coef_centre_gain_exponent));
+    view_d.gain = set_view(gain_set, VALUE_W'(GAIN_ONE), cfg_gain_band,
+                           coarsest({coef_centre_gain_exponent, EXPONENT_W'(0)}, 1));
     if (VARIANT == VARIANT_GOS) begin
-      view_d.skew = set_view(skew_set, '0, cfg_skew_band, coarsest(coef_centre_skew_exponent));
+      view_d.skew = set_view(skew_set, '0, cfg_skew_band, coarsest(coef_centre_skew_exponent, 0));
     end
   end
 

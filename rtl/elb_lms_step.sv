@@ -1,12 +1,12 @@
 // Estimator step engine
 //
 // When windows close we walk the slots of the closed loop types: the decision slots of offsets
-// 0..3, gains 1..3 and skews 1..3, each gain and skew group followed by four centring slots
+// 0..3, gains 1..3 and skews 0..3, each gain and skew group followed by four centring slots
 // that move the whole set by one common step. A slot reads the voted coefficient, adds or
 // subtracts its step, clamps and asks for the store port in the same cycle, so no other write
 // can land between the read and the write. A granted decision step that makes a snapshot due,
-// and the centring slot of g_0 or s_0 once its whole type is LOCKED, take a second cycle to
-// copy the voted coefficient into its snapshot word. A slot that loses the port to a write of
+// and the centring slot of g_0 once every gain is LOCKED, take a second cycle to copy the
+// voted coefficient into its snapshot word. A slot that loses the port to a write of
 // another word tries again on the next cycle, and one that loses it to a write of its own word
 // ends.
 //
@@ -65,8 +65,8 @@ module elb_lms_step
   localparam int unsigned SLOT_OFFSET0 = 0;
   localparam int unsigned SLOT_GAIN1 = SLOT_OFFSET0 + SUBADCS;
   localparam int unsigned SLOT_GAIN_CENTRE0 = SLOT_GAIN1 + SUBADCS - 1;
-  localparam int unsigned SLOT_SKEW1 = SLOT_GAIN_CENTRE0 + SUBADCS;
-  localparam int unsigned SLOT_SKEW_CENTRE0 = SLOT_SKEW1 + SUBADCS - 1;
+  localparam int unsigned SLOT_SKEW0 = SLOT_GAIN_CENTRE0 + SUBADCS;
+  localparam int unsigned SLOT_SKEW_CENTRE0 = SLOT_SKEW0 + SUBADCS;
   localparam int unsigned SLOTS = SLOT_SKEW_CENTRE0 + SUBADCS;
 
   typedef logic [SLOTS-1:0] slots_t;
@@ -83,13 +83,13 @@ module elb_lms_step
   function automatic int unsigned slot_coef(input int unsigned slot);
     if (slot < SLOT_GAIN1) return COEF_OFFSET0 + slot - SLOT_OFFSET0;
     else if (slot < SLOT_GAIN_CENTRE0) return COEF_GAIN0 + 1 + slot - SLOT_GAIN1;
-    else if (slot < SLOT_SKEW1) return COEF_GAIN0 + slot - SLOT_GAIN_CENTRE0;
-    else if (slot < SLOT_SKEW_CENTRE0) return COEF_SKEW0 + 1 + slot - SLOT_SKEW1;
+    else if (slot < SLOT_SKEW0) return COEF_GAIN0 + slot - SLOT_GAIN_CENTRE0;
+    else if (slot < SLOT_SKEW_CENTRE0) return COEF_SKEW0 + slot - SLOT_SKEW0;
     return COEF_SKEW0 + slot - SLOT_SKEW_CENTRE0;
   endfunction
 
   function automatic logic slot_centring(input int unsigned slot);
-    return (slot >= SLOT_GAIN_CENTRE0 && slot < SLOT_SKEW1) || slot >= SLOT_SKEW_CENTRE0;
+    return (slot >= SLOT_GAIN_CENTRE0 && slot < SLOT_SKEW0) || slot >= SLOT_SKEW_CENTRE0;
   endfunction
 
   function automatic slots_t type_slots(input int unsigned loop_type);
@@ -109,15 +109,14 @@ module elb_lms_step
   endfunction
 
   localparam slots_t CENTRING_SLOTS = centring_slots();
-  localparam slots_t REFERENCE_SLOTS = (SLOTS'(1) << SLOT_GAIN_CENTRE0)
-                                     | (SLOTS'(1) << SLOT_SKEW_CENTRE0);
+  localparam slots_t REFERENCE_SLOTS = SLOTS'(1) << SLOT_GAIN_CENTRE0;
   localparam slots_t OFFSET_SLOTS = type_slots(LOOP_OFFSET);
   localparam slots_t GAIN_SLOTS = type_slots(LOOP_GAIN);
   localparam slots_t SKEW_SLOTS = type_slots(LOOP_SKEW);
 
-  // Decision-driven coefficients: every offset, and the gains and skews but sub-converter 0
+  // Decision-driven coefficients: every offset and skew, and the gains but g_0
   function automatic logic decision_driven(input int unsigned coef);
-    return coef / SUBADCS == LOOP_OFFSET || coef % SUBADCS != 0;
+    return coef / SUBADCS != LOOP_GAIN || coef % SUBADCS != 0;
   endfunction
 
   // Decision slot of a decision-driven coefficient
@@ -125,7 +124,7 @@ module elb_lms_step
     case (coef / SUBADCS)
       LOOP_OFFSET: return SLOT_OFFSET0 + coef % SUBADCS;
       LOOP_GAIN: return SLOT_GAIN1 + coef % SUBADCS - 1;
-      default: return SLOT_SKEW1 + coef % SUBADCS - 1;
+      default: return SLOT_SKEW0 + coef % SUBADCS;
     endcase
   endfunction
 
@@ -181,7 +180,7 @@ module elb_lms_step
   logic                                         slot_reference;
   logic                                         slot_last;
 
-  // The entries of g_0, s_0 and the skews of GO are constants. The full states and the step and
+  // The entries of g_0 and the skews of GO are constants. The full states and the step and
   // reset strobes are also read by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   sum_sign_e [       COEFS-1:0]                 decision_dir;
@@ -203,7 +202,7 @@ module elb_lms_step
   gain_t     [     SUBADCS-1:0]                 gain_set;
   skew_t     [     SUBADCS-1:0]                 skew_set;
   logic      [     SUBADCS-1:1][EXPONENT_W-1:0] gain_exponent;
-  logic      [     SUBADCS-1:1][EXPONENT_W-1:0] skew_exponent;
+  logic      [     SUBADCS-1:0][EXPONENT_W-1:0] skew_exponent;
   sum_sign_e                                    slot_dir;
   logic                                         slot_up;
   logic                                         slot_zero;
@@ -354,9 +353,9 @@ module elb_lms_step
   for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_centre_set
     assign gain_set[sub] = store_step_coef[COEF_GAIN0+sub][GAIN_W-1:0];
     assign skew_set[sub] = store_step_coef[COEF_SKEW0+sub][SKEW_W-1:0];
+    assign skew_exponent[sub] = coef_exponent[COEF_SKEW0+sub];
     if (sub > 0) begin : gen_exponent
       assign gain_exponent[sub] = coef_exponent[COEF_GAIN0+sub];
-      assign skew_exponent[sub] = coef_exponent[COEF_SKEW0+sub];
     end
   end
 
@@ -387,7 +386,9 @@ module elb_lms_step
     end
     for (int unsigned sub = 1; sub < SUBADCS; sub++) begin
       decision_dir[COEF_GAIN0+sub] = vote_step_sign[DECISION_GAIN1+sub-1];
-      if (HAS_SKEW) decision_dir[COEF_SKEW0+sub] = negate(vote_step_sign[DECISION_SKEW1+sub-1]);
+    end
+    for (int unsigned sub = 0; sub < SUBADCS; sub++) begin
+      if (HAS_SKEW) decision_dir[COEF_SKEW0+sub] = negate(vote_step_sign[DECISION_SKEW0+sub]);
     end
   end
 
@@ -675,7 +676,7 @@ module elb_lms_step
         step_coef_gear[coef].dwell       = GEAR_DWELL_FIELD_W'(coef_state[coef].dwell);
       end
     end else begin : gen_stateless
-      // g_0 and s_0 only take centring steps and keep no loop state, and GO has no skew loop
+      // g_0 only takes centring steps and keeps no loop state, and GO has no skew loop
       assign coef_reset[coef]         = 1'b0;
       assign coef_step[coef]          = 1'b0;
       assign coef_state[coef]         = COEF_FSM_RESET;
@@ -703,7 +704,7 @@ module elb_lms_step
 
   assign step_loop_lock = cfg_enable & type_settled;
 
-  // Reference snapshot conditions of g_0 and s_0
+  // Reference snapshot conditions of g_0
   for (genvar coef = 0; coef < COEFS; coef++) begin : gen_bound
     localparam int unsigned LOOP_TYPE = coef / SUBADCS;
 

@@ -2,10 +2,11 @@
 //
 // Every corrected output beat becomes one decision per coefficient, and all decisions enter the
 // window sums four edges after the beat leaves the datapath. Offset and gain decisions are signs
-// taken as the beat arrives and then delayed. The skew decision is a sum of gap magnitudes that
-// needs lane 0 of the next beat, so it is reduced over the same four stages ahead of the wide
-// accumulate. The 256th counted beat closes a window, and from a close until the last write of
-// the step sequence has reached every beat in flight, every beat is skipped.
+// taken as the beat arrives and then delayed. The skew decisions are built from parts, each a
+// gap sum and an alpha term, reduced over the same four stages. The boundary parts of s_0 and
+// s_3 read the neighbour beats and are kept or dropped whole at the entry, once we know whether
+// the neighbour was clean. The 256th counted beat closes a window, and from a close until the
+// last write of the step sequence has reached every beat in flight, every beat is skipped.
 module elb_lms_vote
   import elb_pkg::*;
 #(
@@ -18,6 +19,7 @@ module elb_lms_vote
     input  logic                         mon_lms_gate,
     input  logic        [LOOP_TYPES-1:0] cfg_enable,
     input  logic        [LOOP_TYPES-1:0] cfg_hold,
+    input  alpha_cfg_t                   cfg_alpha,
     input  logic                         step_vote_done,
     output logic        [LOOP_TYPES-1:0] vote_step_close,
     output sum_sign_e   [ DECISIONS-1:0] vote_step_sign,
@@ -27,7 +29,7 @@ module elb_lms_vote
   // Built loop types, skew last
   localparam bit HAS_SKEW = VARIANT == VARIANT_GOS;
   localparam int unsigned BUILT_TYPES = HAS_SKEW ? LOOP_TYPES : LOOP_SKEW;
-  localparam int unsigned OFFSET_GAIN_DECISIONS = DECISION_SKEW1;
+  localparam int unsigned OFFSET_GAIN_DECISIONS = DECISION_SKEW0;
 
   // Entry edges skipped after the edge that ends the last slot of a step sequence
   localparam int unsigned SETTLE_EDGES = HAS_SKEW ? DP_STAGES_GOS + 5 : DP_STAGES_GO + 4;
@@ -36,19 +38,37 @@ module elb_lms_vote
 
   localparam logic [WINDOW_COUNT_W-1:0] WINDOW_LAST = WINDOW_COUNT_W'(VOTE_WINDOW - 1);
 
-  // Skew magnitudes: one gap, four gaps, one decision and a window sum
+  // Skew widths: a gap, a level, sums of four, one part and a window sum. A part is a gap sum
+  // within 4 * 65535 and three alpha terms within 65536 each, so 20 bits hold it.
   localparam int unsigned GAP_W = OUT_W;
+  localparam int unsigned LEVEL_W = OUT_W;
   localparam int unsigned GAP_SUM_W = GAP_W + 2;
-  localparam int unsigned SKEW_DECISION_W = GAP_SUM_W + 1;
+  localparam int unsigned LEVEL_SUM_W = LEVEL_W + 2;
+  localparam int unsigned GAP_DIFF_W = GAP_SUM_W + 1;
+  localparam int unsigned ALPHA_DIFF_W = LEVEL_SUM_W + 1;
+  localparam int unsigned SKEW_DECISION_W = 20;
   localparam int unsigned SKEW_SUM_W = 28;
 
   localparam int unsigned WIDE_W = OUT_W + 1;
   localparam int unsigned LANE_LAST = LANES - 1;
 
+  // Skew parts: s_0 and s_3 have an inner part and a boundary part
+  localparam int unsigned PART_INNER0 = 0;
+  localparam int unsigned PART_EDGE0 = 1;
+  localparam int unsigned PART_SUB1 = 2;
+  localparam int unsigned PART_SUB2 = 3;
+  localparam int unsigned PART_INNER3 = 4;
+  localparam int unsigned PART_EDGE3 = 5;
+  localparam int unsigned PARTS = 6;
+
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [1:0] unit_sign_t;
   typedef logic [GAP_W-1:0] gap_t;
+  typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [GAP_SUM_W-1:0] gap_sum_t;
+  typedef logic [LEVEL_SUM_W-1:0] level_sum_t;
+  typedef logic signed [GAP_DIFF_W-1:0] gap_diff_t;
+  typedef logic signed [ALPHA_DIFF_W-1:0] alpha_diff_t;
   typedef logic signed [SKEW_DECISION_W-1:0] skew_decision_t;
   typedef logic signed [SKEW_SUM_W-1:0] skew_sum_t;
 
@@ -83,6 +103,11 @@ module elb_lms_vote
     rise = wide_t'(right) - wide_t'(left);
     fall = gap_t'(wide_t'(left) - wide_t'(right));
     return rise[WIDE_W-1] ? fall : rise[GAP_W-1:0];
+  endfunction
+
+  // |y|, exact for -32768
+  function automatic level_t level_of(input out_sample_t sample);
+    return sample[OUT_W-1] ? level_t'(-sample) : level_t'(sample);
   endfunction
 
   function automatic unit_sign_t sample_sign(input out_sample_t sample);
@@ -144,17 +169,21 @@ module elb_lms_vote
 
   // Entry of the stage 4 beat
   logic                                                           settling;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                           settling_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [          BUILT_TYPES-1:0]                     counted;
   logic           [          BUILT_TYPES-1:0]                     close;
   logic           [          BUILT_TYPES-1:0]                     sum_clear;
   logic           [          BUILT_TYPES-1:0]                     sum_enable;
   logic           [          BUILT_TYPES-1:0][WINDOW_COUNT_W-1:0] window_count_q;
 
-  // Window sums, the skew ones read by the bound checker in GO
+  // Window sums and the skew decisions as they enter, read by the bound checker in GO too
   vote_sum_t      [OFFSET_GAIN_DECISIONS-1:0]                     offset_gain_sum_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  skew_decision_t [              SUBADCS-1:1]                     skew_decision_s4;
-  skew_sum_t      [              SUBADCS-1:1]                     skew_sum_q;
+  skew_decision_t [              SUBADCS-1:0]                     skew_entry;
+  skew_sum_t      [              SUBADCS-1:0]                     skew_sum_q;
+  logic           [                      1:0]                     skew_edge_keep;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Step sequence and settling
@@ -213,85 +242,259 @@ module elb_lms_vote
     offset_gain_s4 <= offset_gain_s3;
   end
 
-  // Skew decisions. Gap i is |y_i - y_(i-1)|, and the right gap of lane 15 is the boundary gap
-  // to lane 0 of the next beat, which is at the input one cycle later. Stage 2 holds the four
-  // left gaps and the in-beat right gaps of each sub-converter summed, stage 3 adds the boundary
-  // gap and stage 4 the difference, so no adder here is wider than 19 bits.
+  // Skew decisions. Gap i is |y_i - y_(i-1)|, and gap 0 is the boundary gap to lane 15 of the
+  // previous beat. Stage 1 holds the gaps and levels, stage 2 the four-term sums of each part,
+  // stage 3 the gap difference and the shifted level differences, and stage 4 the part values.
+  // The boundary part of s_3 takes gap 0 and level 0 of the next beat from stage 1 on its way
+  // into stage 3.
   if (HAS_SKEW) begin : gen_skew
-    gap_t           [LANE_LAST:1] gap;
-    gap_t           [LANE_LAST:1] gap_s1;
-    out_sample_t                  last_s1;
-    logic                         boundary_drop;
-    gap_t                         boundary_gap;
-    gap_t                         edge_gap;
-    gap_sum_t       [SUBADCS-1:1] left_sum;
-    gap_sum_t       [SUBADCS-1:1] right_sum;
-    gap_sum_t       [SUBADCS-1:1] left_s2;
-    gap_sum_t       [SUBADCS-1:1] right_s2;
-    gap_t                         boundary_s2;
-    gap_sum_t       [SUBADCS-1:1] left_s3;
-    gap_sum_t       [SUBADCS-1:1] right_s3;
-    skew_decision_t [SUBADCS-1:1] skew_decision;
-    logic           [        1:0] over_range_s1;
-    logic                         span_blocked;
+    gap_t           [  LANE_LAST:0]                   gap;
+    level_t         [  LANE_LAST:0]                   level;
+    out_sample_t                                      last_q;
+    gap_t           [  LANE_LAST:0]                   gap_s1;
+    level_t         [  LANE_LAST:0]                   level_s1;
+    level_t                                           level_before_s1;
+    gap_sum_t       [      PARTS-1:0]                 left_sum;
+    gap_sum_t       [      PARTS-1:0]                 right_sum;
+    level_sum_t     [      PARTS-1:0]                 plus_sum;
+    level_sum_t     [      PARTS-1:0]                 minus_sum;
+    gap_sum_t       [      PARTS-1:0]                 left_s2;
+    gap_sum_t       [      PARTS-1:0]                 right_s2;
+    level_sum_t     [      PARTS-1:0]                 plus_s2;
+    level_sum_t     [      PARTS-1:0]                 minus_s2;
+    gap_sum_t       [      PARTS-1:0]                 right_full;
+    level_sum_t     [      PARTS-1:0]                 plus_full;
+    gap_diff_t      [      PARTS-1:0]                 gap_diff;
+    alpha_diff_t    [      PARTS-1:0][ALPHA_TERMS-1:0] alpha_diff;
+    gap_diff_t      [      PARTS-1:0]                 gap_diff_s3;
+    alpha_diff_t    [      PARTS-1:0][ALPHA_TERMS-1:0] alpha_diff_s3;
+    skew_decision_t [      PARTS-1:0][ALPHA_TERMS-1:0] alpha_term;
+    skew_decision_t                                   alpha_carry;
+    skew_decision_t [      PARTS-1:0]                 part_value;
+    skew_decision_t [      PARTS-1:0]                 part_s4;
+    skew_decision_t [            1:0]                 full_value;
+    skew_decision_t [            1:0]                 full_s4;
+    alpha_cfg_t                                       alpha_s1;
+    alpha_cfg_t                                       alpha_s2;
+    alpha_cfg_t                                       alpha_s3;
+    logic                                             clean_d;
+    logic           [            4:1]                 clean_q;
+    logic                                             before_clean_d;
+    logic                                             before_clean_q;
+    logic           [            1:0]                 over_range_s1;
+    logic                                             span_blocked;
 
-    // In-beat gaps
+    // Gaps and levels of the beat at the input
     always_comb begin
+      gap[0] = gap_magnitude(corr_lms_beat[0], last_q);
       for (int lane = 1; lane < LANES; lane++) begin
         gap[lane] = gap_magnitude(corr_lms_beat[lane], corr_lms_beat[lane-1]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        level[lane] = level_of(corr_lms_beat[lane]);
       end
     end
 
     always_ff @(posedge clk) begin
-      gap_s1  <= gap;
-      last_s1 <= corr_lms_beat[LANE_LAST];
+      last_q          <= corr_lms_beat[LANE_LAST];
+      gap_s1          <= gap;
+      level_s1        <= level;
+      level_before_s1 <= level_s1[LANE_LAST];
     end
 
-    // A gated next beat drops the whole boundary term, both of its gaps
-    assign boundary_drop = beat_gated;
-    assign boundary_gap = boundary_drop ? '0 : gap_magnitude(corr_lms_beat[0], last_s1);
-    assign edge_gap = boundary_drop ? '0 : gap_s1[LANE_LAST];
-
+    // Four-term sums of each part. For sub-converter k of a group, the left gap is gap 4j+k
+    // and the right gap 4j+k+1, the plus level is lane 4j+k+1 and the minus level lane 4j+k-1.
     always_comb begin
-      for (int sub = 1; sub < SUBADCS; sub++) begin
-        left_sum[sub]  = '0;
-        right_sum[sub] = '0;
-        for (int group = 0; group < GROUPS; group++) begin
-          if (group * SUBADCS + sub == LANE_LAST) begin
-            left_sum[sub] = left_sum[sub] + gap_sum_t'(edge_gap);
-          end else begin
-            left_sum[sub] = left_sum[sub] + gap_sum_t'(gap_s1[group*SUBADCS+sub]);
-          end
-          if (group * SUBADCS + sub < LANE_LAST) begin
-            right_sum[sub] = right_sum[sub] + gap_sum_t'(gap_s1[group*SUBADCS+sub+1]);
-          end
+      left_sum  = '0;
+      right_sum = '0;
+      plus_sum  = '0;
+      minus_sum = '0;
+      for (int group = 0; group < GROUPS; group++) begin
+        // sub-converters 1 and 2
+        left_sum[PART_SUB1]  = left_sum[PART_SUB1] + gap_sum_t'(gap_s1[group*SUBADCS+1]);
+        right_sum[PART_SUB1] = right_sum[PART_SUB1] + gap_sum_t'(gap_s1[group*SUBADCS+2]);
+        plus_sum[PART_SUB1]  = plus_sum[PART_SUB1] + level_sum_t'(level_s1[group*SUBADCS+2]);
+        minus_sum[PART_SUB1] = minus_sum[PART_SUB1] + level_sum_t'(level_s1[group*SUBADCS]);
+        left_sum[PART_SUB2]  = left_sum[PART_SUB2] + gap_sum_t'(gap_s1[group*SUBADCS+2]);
+        right_sum[PART_SUB2] = right_sum[PART_SUB2] + gap_sum_t'(gap_s1[group*SUBADCS+3]);
+        plus_sum[PART_SUB2]  = plus_sum[PART_SUB2] + level_sum_t'(level_s1[group*SUBADCS+3]);
+        minus_sum[PART_SUB2] = minus_sum[PART_SUB2] + level_sum_t'(level_s1[group*SUBADCS+1]);
+
+        // sub-converter 0, groups 1..3
+        if (group > 0) begin
+          left_sum[PART_INNER0] = left_sum[PART_INNER0] + gap_sum_t'(gap_s1[group*SUBADCS]);
+          right_sum[PART_INNER0] = right_sum[PART_INNER0] + gap_sum_t'(gap_s1[group*SUBADCS+1]);
+          plus_sum[PART_INNER0] = plus_sum[PART_INNER0] + level_sum_t'(level_s1[group*SUBADCS+1]);
+          minus_sum[PART_INNER0] =
+              minus_sum[PART_INNER0] + level_sum_t'(level_s1[group*SUBADCS-1]);
+        end
+
+        // sub-converter 3, groups 0..2
+        if (group < GROUPS - 1) begin
+          left_sum[PART_INNER3] = left_sum[PART_INNER3] + gap_sum_t'(gap_s1[group*SUBADCS+3]);
+          right_sum[PART_INNER3] = right_sum[PART_INNER3] + gap_sum_t'(gap_s1[group*SUBADCS+4]);
+          plus_sum[PART_INNER3] = plus_sum[PART_INNER3] + level_sum_t'(level_s1[group*SUBADCS+4]);
+          minus_sum[PART_INNER3] =
+              minus_sum[PART_INNER3] + level_sum_t'(level_s1[group*SUBADCS+2]);
+        end
+      end
+
+      // boundary part of s_0, against lane 15 of the previous beat
+      left_sum[PART_EDGE0]  = gap_sum_t'(gap_s1[0]);
+      right_sum[PART_EDGE0] = gap_sum_t'(gap_s1[1]);
+      plus_sum[PART_EDGE0]  = level_sum_t'(level_s1[1]);
+      minus_sum[PART_EDGE0] = level_sum_t'(level_before_s1);
+
+      // boundary part of s_3, whose right gap and plus level come in the next stage
+      left_sum[PART_EDGE3]  = gap_sum_t'(gap_s1[LANE_LAST]);
+      minus_sum[PART_EDGE3] = level_sum_t'(level_s1[LANE_LAST-1]);
+    end
+
+    always_ff @(posedge clk) begin
+      left_s2  <= left_sum;
+      right_s2 <= right_sum;
+      plus_s2  <= plus_sum;
+      minus_s2 <= minus_sum;
+    end
+
+    // Gap differences and shifted level differences. Stage 1 now holds the next beat.
+    always_comb begin
+      level_sum_t plus_shifted;
+      level_sum_t minus_shifted;
+      right_full = right_s2;
+      plus_full = plus_s2;
+      right_full[PART_EDGE3] = gap_sum_t'(gap_s1[0]);
+      plus_full[PART_EDGE3] = level_sum_t'(level_s1[0]);
+      for (int part = 0; part < PARTS; part++) begin
+        gap_diff[part] = gap_diff_t'(left_s2[part]) - gap_diff_t'(right_full[part]);
+        for (int term = 0; term < ALPHA_TERMS; term++) begin
+          plus_shifted = plus_full[part] >> alpha_s2[term].shift;
+          minus_shifted = minus_s2[part] >> alpha_s2[term].shift;
+          alpha_diff[part][term] = alpha_diff_t'({1'b0, plus_shifted})
+                                 - alpha_diff_t'({1'b0, minus_shifted});
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      left_s2     <= left_sum;
-      right_s2    <= right_sum;
-      boundary_s2 <= boundary_gap;
+      gap_diff_s3   <= gap_diff;
+      alpha_diff_s3 <= alpha_diff;
     end
 
-    always_ff @(posedge clk) begin
-      left_s3 <= left_s2;
-      for (int sub = 1; sub < SUBADCS - 1; sub++) begin
-        right_s3[sub] <= right_s2[sub];
-      end
-      right_s3[SUBADCS-1] <= right_s2[SUBADCS-1] + gap_sum_t'(boundary_s2);
-    end
-
+    // Part values, and s_0 and s_3 with their boundary parts (full values 0 and 1). A negative term is added
+    // inverted, and its carry-in joins the sum as one more small operand, so each value is a
+    // single multi-operand sum.
     always_comb begin
-      for (int sub = 1; sub < SUBADCS; sub++) begin
-        skew_decision[sub] = skew_decision_t'(left_s3[sub]) - skew_decision_t'(right_s3[sub]);
+      alpha_carry = '0;
+      for (int term = 0; term < ALPHA_TERMS; term++) begin
+        alpha_carry = alpha_carry
+                    + skew_decision_t'(alpha_s3[term].on && alpha_s3[term].negative);
+      end
+      for (int part = 0; part < PARTS; part++) begin
+        for (int term = 0; term < ALPHA_TERMS; term++) begin
+          if (!alpha_s3[term].on) begin
+            alpha_term[part][term] = '0;
+          end else if (alpha_s3[term].negative) begin
+            alpha_term[part][term] = ~skew_decision_t'(alpha_diff_s3[part][term]);
+          end else begin
+            alpha_term[part][term] = skew_decision_t'(alpha_diff_s3[part][term]);
+          end
+        end
+      end
+      for (int part = 0; part < PARTS; part++) begin
+        part_value[part] = skew_decision_t'(gap_diff_s3[part]) + alpha_term[part][0]
+                         + alpha_term[part][1] + alpha_term[part][2] + alpha_carry;
       end
     end
 
+    assign full_value[0] = skew_decision_t'(gap_diff_s3[PART_INNER0])
+                         + skew_decision_t'(gap_diff_s3[PART_EDGE0])
+                         + alpha_term[PART_INNER0][0] + alpha_term[PART_INNER0][1]
+                         + alpha_term[PART_INNER0][2] + alpha_term[PART_EDGE0][0]
+                         + alpha_term[PART_EDGE0][1] + alpha_term[PART_EDGE0][2]
+                         + (alpha_carry <<< 1);
+    assign full_value[1] = skew_decision_t'(gap_diff_s3[PART_INNER3])
+                         + skew_decision_t'(gap_diff_s3[PART_EDGE3])
+                         + alpha_term[PART_INNER3][0] + alpha_term[PART_INNER3][1]
+                         + alpha_term[PART_INNER3][2] + alpha_term[PART_EDGE3][0]
+                         + alpha_term[PART_EDGE3][1] + alpha_term[PART_EDGE3][2]
+                         + (alpha_carry <<< 1);
+
     always_ff @(posedge clk) begin
-      skew_decision_s4 <= skew_decision;
+      part_s4 <= part_value;
+      full_s4 <= full_value;
     end
+
+    // ALPHA_CFG travels with its beat
+    elb_tmr_reg #(
+        .WIDTH      ($bits(alpha_cfg_t)),
+        .RESET_VALUE('0)
+    ) u_alpha_s1_reg (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     (cfg_alpha),
+        .q     (alpha_s1)
+    );
+
+    elb_tmr_reg #(
+        .WIDTH      ($bits(alpha_cfg_t)),
+        .RESET_VALUE('0)
+    ) u_alpha_s2_reg (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     (alpha_s1),
+        .q     (alpha_s2)
+    );
+
+    elb_tmr_reg #(
+        .WIDTH      ($bits(alpha_cfg_t)),
+        .RESET_VALUE('0)
+    ) u_alpha_s3_reg (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     (alpha_s2),
+        .q     (alpha_s3)
+    );
+
+    // A clean beat is enabled, not held, not gated and, at its entry, not settling. The beat
+    // behind the entry stage learns at the next edge whether it settles, so the entry of the
+    // stage 4 beat looks one edge ahead for it.
+    assign clean_d = cfg_enable[LOOP_SKEW] && !cfg_hold[LOOP_SKEW] && !beat_gated;
+
+    elb_tmr_reg #(
+        .WIDTH      (4),
+        .RESET_VALUE('0)
+    ) u_clean_reg (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     ({clean_q[3:1], clean_d}),
+        .q     (clean_q)
+    );
+
+    assign before_clean_d = clean_q[4] && !settling;
+
+    elb_tmr_reg #(
+        .WIDTH      (1),
+        .RESET_VALUE(1'b0)
+    ) u_before_clean_reg (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     (before_clean_d),
+        .q     (before_clean_q)
+    );
+
+    assign skew_edge_keep[0] = before_clean_q;
+    assign skew_edge_keep[1] = clean_q[3] && !settling_next;
+
+    assign skew_entry[0] = skew_edge_keep[0] ? full_s4[0] : part_s4[PART_INNER0];
+    assign skew_entry[1] = part_s4[PART_SUB1];
+    assign skew_entry[2] = part_s4[PART_SUB2];
+    assign skew_entry[3] = skew_edge_keep[1] ? full_s4[1] : part_s4[PART_INNER3];
 
     // The differentiator of a beat reads the previous and the next beat, so an over-range bit
     // in either one keeps the beat out of the skew window. The stage 1 beat sees the previous
@@ -315,12 +518,12 @@ module elb_lms_vote
     end
 
     // Skew window sums
-    for (genvar sub = 1; sub < SUBADCS; sub++) begin : gen_skew_sum
+    for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_skew_sum
       skew_sum_t                         sum_next;
       skew_sum_t                         sum_d;
       logic      [$bits(sum_sign_e)-1:0] sign_q;
 
-      assign sum_next = skew_sum_q[sub] + skew_sum_t'(skew_decision_s4[sub]);
+      assign sum_next = skew_sum_q[sub] + skew_sum_t'(skew_entry[sub]);
       assign sum_d = sum_clear[LOOP_SKEW] ? '0 : sum_next;
 
       elb_tmr_reg #(
@@ -345,19 +548,22 @@ module elb_lms_vote
           .q     (sign_q)
       );
 
-      assign vote_step_sign[DECISION_SKEW1+sub-1] = sum_sign_e'(sign_q);
+      assign vote_step_sign[DECISION_SKEW0+sub] = sum_sign_e'(sign_q);
     end
   end else begin : gen_no_skew
-    // GO has no skew loop to hold
-    logic unused_skew_hold;
+    // GO has no skew loop to hold or weight
+    logic       unused_skew_hold;
+    alpha_cfg_t unused_alpha;
     assign unused_skew_hold = cfg_hold[LOOP_SKEW];
+    assign unused_alpha = cfg_alpha;
 
     assign gate_span = gate_s1;
-    assign skew_decision_s4 = '0;
+    assign skew_entry = '0;
     assign skew_sum_q = '0;
+    assign skew_edge_keep = '0;
 
-    for (genvar sub = 1; sub < SUBADCS; sub++) begin : gen_skew_sign
-      assign vote_step_sign[DECISION_SKEW1+sub-1] = SUM_ZERO;
+    for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_skew_sign
+      assign vote_step_sign[DECISION_SKEW0+sub] = SUM_ZERO;
     end
   end
 
@@ -406,8 +612,10 @@ module elb_lms_vote
       .q     (gate_s4)
   );
 
-  // Entry classification
+  // Entry classification. The beat behind the entry stage settles when a window closes now, a
+  // sequence runs, or more than one settling entry is left.
   assign settling = sequence_q || (settle_q != '0);
+  assign settling_next = (|close) || sequence_q || (settle_q > SETTLE_W'(1));
 
   // Windows per loop type
   for (genvar loop_type = 0; loop_type < BUILT_TYPES; loop_type++) begin : gen_window

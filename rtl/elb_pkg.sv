@@ -165,7 +165,8 @@ package elb_pkg;
   localparam int unsigned WORD_DWELL_CFG = 33;
   localparam int unsigned WORD_CHANGE_CFG = 34;
   localparam int unsigned WORD_CENTRE_CFG = 35;
-  localparam int unsigned STORE_WORDS = 36;
+  localparam int unsigned WORD_ALPHA_CFG = 36;
+  localparam int unsigned STORE_WORDS = 37;
 
   typedef enum logic [1:0] {
     KIND_GAIN   = 2'd0,
@@ -231,10 +232,10 @@ package elb_pkg;
   localparam int unsigned WINDOW_COUNT_W = 9;
   localparam int unsigned DECISION_W = 4;
   localparam int unsigned VOTE_SUM_W = 12;
-  localparam int unsigned DECISIONS = 10;
+  localparam int unsigned DECISIONS = 11;
   localparam int unsigned DECISION_OFFSET0 = 0;
   localparam int unsigned DECISION_GAIN1 = 4;
-  localparam int unsigned DECISION_SKEW1 = 7;
+  localparam int unsigned DECISION_SKEW0 = 7;
 
   typedef logic signed [DECISION_W-1:0] decision_t;
   typedef logic signed [VOTE_SUM_W-1:0] vote_sum_t;
@@ -363,6 +364,34 @@ package elb_pkg;
   localparam logic [31:0] CHANGE_CFG_RESET = 32'h00B0_0400;
   localparam logic [31:0] CENTRE_CFG_RESET = 32'h0800_0800;
 
+  // ALPHA_CFG: three signed powers of two, term t in byte t
+  localparam int unsigned ALPHA_TERMS = 3;
+  localparam int unsigned ALPHA_FIELD_W = 8;
+  localparam int unsigned ALPHA_SHIFT_W = 4;
+  localparam int unsigned ALPHA_NEG_BIT = 6;
+  localparam int unsigned ALPHA_ON_BIT = 7;
+  localparam int unsigned ALPHA_SHIFT_MIN = 1;
+  localparam int unsigned ALPHA_SHIFT_MAX = 12;
+  localparam logic [31:0] ALPHA_CFG_RESET = 32'h0000_0000;
+
+  typedef struct packed {
+    logic                     on;
+    logic                     negative;
+    logic [ALPHA_SHIFT_W-1:0] shift;
+  } alpha_term_t;
+
+  typedef alpha_term_t [ALPHA_TERMS-1:0] alpha_cfg_t;
+
+  function automatic alpha_cfg_t alpha_terms(input logic [31:0] word);
+    alpha_cfg_t terms;
+    for (int unsigned term = 0; term < ALPHA_TERMS; term++) begin
+      terms[term].on = word[term*ALPHA_FIELD_W+ALPHA_ON_BIT];
+      terms[term].negative = word[term*ALPHA_FIELD_W+ALPHA_NEG_BIT];
+      terms[term].shift = word[term*ALPHA_FIELD_W+:ALPHA_SHIFT_W];
+    end
+    return terms;
+  endfunction
+
   // RUNAWAY_CFG: consecutive clamped steps that make a runaway
   localparam logic [31:0] RUNAWAY_CFG_RESET = 32'h0000_0008;
 
@@ -419,6 +448,7 @@ package elb_pkg;
       STORE_ADDR_W'(WORD_DWELL_CFG): return DWELL_CFG_RESET;
       STORE_ADDR_W'(WORD_CHANGE_CFG): return CHANGE_CFG_RESET;
       STORE_ADDR_W'(WORD_CENTRE_CFG): return CENTRE_CFG_RESET;
+      STORE_ADDR_W'(WORD_ALPHA_CFG): return ALPHA_CFG_RESET;
       default: return (word_kind(index) == KIND_GAIN) ? 32'(GAIN_ONE) : '0;
     endcase
   endfunction
@@ -440,6 +470,7 @@ package elb_pkg;
       STORE_ADDR_W'(WORD_DWELL_CFG): return 32'h3FFF_FFFF;
       STORE_ADDR_W'(WORD_CHANGE_CFG): return 32'h0FFF_0FFF;
       STORE_ADDR_W'(WORD_CENTRE_CFG): return 32'hFFFF_FFFF;
+      STORE_ADDR_W'(WORD_ALPHA_CFG): return 32'h00CF_CFCF;
       default: begin
         case (word_kind(
             index
@@ -454,6 +485,19 @@ package elb_pkg;
 
   function automatic logic exponent_legal(input logic [7:0] field);
     return field >= 8'(EXPONENT_MIN) && field <= 8'(EXPONENT_MAX);
+  endfunction
+
+  // A term in use needs a shift of 1 to 12, and a term not in use takes anything
+  function automatic logic alpha_legal(input logic [STORE_DATA_W-1:0] value);
+    alpha_cfg_t terms;
+    terms = alpha_terms(value);
+    for (int unsigned term = 0; term < ALPHA_TERMS; term++) begin
+      if (terms[term].on && (terms[term].shift < ALPHA_SHIFT_W'(ALPHA_SHIFT_MIN)
+                             || terms[term].shift > ALPHA_SHIFT_W'(ALPHA_SHIFT_MAX))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Legal value of a merged write, before the ignored bits are dropped
@@ -493,6 +537,7 @@ package elb_pkg;
       return value[11:0] >= 12'(CHANGE_BLOCK_MIN) && value[27:16] != '0
           && value[27:16] < value[11:0];
       STORE_ADDR_W'(WORD_CENTRE_CFG): return 1'b1;
+      STORE_ADDR_W'(WORD_ALPHA_CFG): return alpha_legal(value);
       default: begin
         case (word_kind(
             index
@@ -536,6 +581,7 @@ package elb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DWELL_CFG = 12'h184;
   localparam logic [APB_ADDR_W-1:0] REG_CHANGE_CFG = 12'h188;
   localparam logic [APB_ADDR_W-1:0] REG_CENTRE_CFG = 12'h18C;
+  localparam logic [APB_ADDR_W-1:0] REG_ALPHA_CFG = 12'h190;
   localparam logic [APB_ADDR_W-1:0] REG_OVR_CAPTURE = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_STATUS = 12'h204;
   localparam logic [APB_ADDR_W-1:0] REG_DROP_COUNT = 12'h208;

@@ -254,6 +254,28 @@
 #define ELB_CENTRE_CFG_SKEW_SHIFT               16u
 #define ELB_CENTRE_CFG_SKEW_MASK                0xFFFF0000u
 
+/* ALPHA_CFG */
+#define ELB_ALPHA_CFG                           0x190u
+#define ELB_ALPHA_CFG_RESET                     0x00000000u
+#define ELB_ALPHA_CFG_SHIFT0_SHIFT              0u
+#define ELB_ALPHA_CFG_SHIFT0_MASK               0x0000000Fu
+#define ELB_ALPHA_CFG_NEG0_SHIFT                6u
+#define ELB_ALPHA_CFG_NEG0_MASK                 0x00000040u
+#define ELB_ALPHA_CFG_ON0_SHIFT                 7u
+#define ELB_ALPHA_CFG_ON0_MASK                  0x00000080u
+#define ELB_ALPHA_CFG_SHIFT1_SHIFT              8u
+#define ELB_ALPHA_CFG_SHIFT1_MASK               0x00000F00u
+#define ELB_ALPHA_CFG_NEG1_SHIFT                14u
+#define ELB_ALPHA_CFG_NEG1_MASK                 0x00004000u
+#define ELB_ALPHA_CFG_ON1_SHIFT                 15u
+#define ELB_ALPHA_CFG_ON1_MASK                  0x00008000u
+#define ELB_ALPHA_CFG_SHIFT2_SHIFT              16u
+#define ELB_ALPHA_CFG_SHIFT2_MASK               0x000F0000u
+#define ELB_ALPHA_CFG_NEG2_SHIFT                22u
+#define ELB_ALPHA_CFG_NEG2_MASK                 0x00400000u
+#define ELB_ALPHA_CFG_ON2_SHIFT                 23u
+#define ELB_ALPHA_CFG_ON2_MASK                  0x00800000u
+
 /* OVR_CAPTURE */
 #define ELB_OVR_CAPTURE                         0x200u
 #define ELB_OVR_CAPTURE_RESET                   0x00000000u

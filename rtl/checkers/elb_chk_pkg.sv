@@ -35,6 +35,12 @@ package elb_chk_pkg;
       STORE_ADDR_W'(WORD_CHANGE_CFG):
       return data[11:0] >= 16 && data[27:16] >= 1 && data[27:16] < data[11:0];
       STORE_ADDR_W'(WORD_CENTRE_CFG): return 1'b1;
+      STORE_ADDR_W'(WORD_ALPHA_CFG): begin
+        for (int unsigned term = 0; term < 3; term++) begin
+          if (data[8*term+7] && (data[8*term+:4] < 1 || data[8*term+:4] > 12)) return 1'b0;
+        end
+        return 1'b1;
+      end
       default: begin
         if (group % 3 == 0) begin
           return data <= 32'd1111490 && data >= 32'd985662;

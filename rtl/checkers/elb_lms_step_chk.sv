@@ -121,14 +121,17 @@ module elb_lms_step_chk
       step_store_index
   ) != KIND_OFFSET);
 
+  // Only g_0 has a reference snapshot, and s_0 snapshots through its own loop state
   a_reference_snapshot_word :
   assert property (@(posedge clk) disable iff (!active)
       slot_centring && step_store_valid && seq_snap_phase
       |-> step_store_index == snap_index(
       COEF_GAIN0
-  ) || step_store_index == snap_index(
-      COEF_SKEW0
   ));
+
+  a_reference_is_gain :
+  assert property (@(posedge clk) disable iff (!active)
+      slot_reference |-> (seq_select & GAIN_REFERENCE) != '0);
 
   a_centring_no_runaway_or_drop :
   assert property (@(posedge clk) disable iff (!active)
@@ -190,15 +193,13 @@ module elb_lms_step_chk
       seq_select
   ));
 
-  // A reference snapshot needs every decision-driven coefficient of its type LOCKED
+  // A reference snapshot needs every decision-driven gain LOCKED
   a_reference_snapshot_when_settled :
   assert property (@(posedge clk) disable iff (!active) $rose(
       seq_snap_phase
   ) && slot_reference |-> $past(
-      ((seq_select & GAIN_REFERENCE) != '0 && step_coef_status[COEF_GAIN0+1].locked
-      && step_coef_status[COEF_GAIN0+2].locked && step_coef_status[COEF_GAIN0+3].locked)
-      || ((seq_select & GAIN_REFERENCE) == '0 && step_coef_status[COEF_SKEW0+1].locked
-      && step_coef_status[COEF_SKEW0+2].locked && step_coef_status[COEF_SKEW0+3].locked)
+      (seq_select & GAIN_REFERENCE) != '0 && step_coef_status[COEF_GAIN0+1].locked
+      && step_coef_status[COEF_GAIN0+2].locked && step_coef_status[COEF_GAIN0+3].locked
   ));
 
   a_snapshot_in_sequence :
@@ -243,7 +244,7 @@ module elb_lms_step_chk
         |-> step_coef_status[loop_type*SUBADCS+1].locked
             && step_coef_status[loop_type*SUBADCS+2].locked
             && step_coef_status[loop_type*SUBADCS+3].locked
-            && (loop_type != LOOP_OFFSET || step_coef_status[loop_type*SUBADCS].locked));
+            && (loop_type == LOOP_GAIN || step_coef_status[loop_type*SUBADCS].locked));
 
     a_clear_unlocks :
     assert property (@(posedge clk) disable iff (!active)
@@ -255,7 +256,7 @@ module elb_lms_step_chk
 
   for (genvar coef = 0; coef < COEFS; coef++) begin : gen_coef
     localparam int unsigned LOOP_TYPE = coef / SUBADCS;
-    localparam logic STATELESS = (LOOP_TYPE != LOOP_OFFSET && coef % SUBADCS == 0)
+    localparam logic STATELESS = (LOOP_TYPE == LOOP_GAIN && coef % SUBADCS == 0)
                                || (!HAS_SKEW && LOOP_TYPE == LOOP_SKEW);
     localparam logic [STORE_ADDR_W-1:0] INDEX = coef_index(coef);
 

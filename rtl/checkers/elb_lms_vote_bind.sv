@@ -11,6 +11,7 @@ bind elb_lms_vote elb_lms_vote_chk #(
     .mon_lms_gate        (mon_lms_gate),
     .cfg_enable          (cfg_enable),
     .cfg_hold            (cfg_hold),
+    .cfg_alpha           (cfg_alpha),
     .step_vote_done      (step_vote_done),
     .vote_step_close     (vote_step_close),
     .vote_step_sign      (vote_step_sign),
@@ -21,6 +22,6 @@ bind elb_lms_vote elb_lms_vote_chk #(
     .window_count        ((LOOP_TYPES * WINDOW_COUNT_W)'(window_count_q)),
     .offset_gain_decision(offset_gain_s4),
     .offset_gain_sum     (offset_gain_sum_q),
-    .skew_decision       (skew_decision_s4),
+    .skew_decision       (skew_entry),
     .skew_sum            (skew_sum_q)
 );

@@ -7,7 +7,7 @@ module elb_lms_vote_chk
   import elb_pkg::*;
 #(
     parameter variant_e    VARIANT         = VARIANT_GOS,
-    parameter int unsigned SKEW_DECISION_W = 19,
+    parameter int unsigned SKEW_DECISION_W = 20,
     parameter int unsigned SKEW_SUM_W      = 28
 ) (
     input logic                                                  clk,
@@ -17,6 +17,7 @@ module elb_lms_vote_chk
     input logic                                                  mon_lms_gate,
     input logic        [    LOOP_TYPES-1:0]                      cfg_enable,
     input logic        [    LOOP_TYPES-1:0]                      cfg_hold,
+    input alpha_cfg_t                                            cfg_alpha,
     input logic                                                  step_vote_done,
     input logic        [    LOOP_TYPES-1:0]                      vote_step_close,
     input sum_sign_e   [     DECISIONS-1:0]                      vote_step_sign,
@@ -25,10 +26,10 @@ module elb_lms_vote_chk
     input logic        [    LOOP_TYPES-1:0]                      entry_skipped,
     input logic        [    LOOP_TYPES-1:0]                      entry_counted,
     input logic        [    LOOP_TYPES-1:0][ WINDOW_COUNT_W-1:0] window_count,
-    input decision_t   [DECISION_SKEW1-1:0]                      offset_gain_decision,
-    input vote_sum_t   [DECISION_SKEW1-1:0]                      offset_gain_sum,
-    input logic        [       SUBADCS-1:1][SKEW_DECISION_W-1:0] skew_decision,
-    input logic        [       SUBADCS-1:1][     SKEW_SUM_W-1:0] skew_sum
+    input decision_t   [DECISION_SKEW0-1:0]                      offset_gain_decision,
+    input vote_sum_t   [DECISION_SKEW0-1:0]                      offset_gain_sum,
+    input logic        [       SUBADCS-1:0][SKEW_DECISION_W-1:0] skew_decision,
+    input logic        [       SUBADCS-1:0][     SKEW_SUM_W-1:0] skew_sum
 );
 
   localparam bit HAS_SKEW = VARIANT == VARIANT_GOS;
@@ -42,8 +43,10 @@ module elb_lms_vote_chk
   localparam int unsigned SETTLE_EDGES = HAS_SKEW ? DP_STAGES_GOS + 5 : DP_STAGES_GO + 4;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_EDGES + 1);
 
+  // Four gap differences of at most 65535 and three alpha terms of at most 65536 each
   localparam longint GAP_MAX = 65535;
-  localparam longint SKEW_DECISION_MAX = GROUPS * GAP_MAX;
+  localparam longint ALPHA_TERM_MAX = 65536;
+  localparam longint SKEW_DECISION_MAX = GROUPS * GAP_MAX + ALPHA_TERMS * ALPHA_TERM_MAX;
   // The skew window sum is a signed 28-bit number, whatever width the unit was built with
   localparam int unsigned WINDOW_SUM_W = 28;
   localparam longint SKEW_SUM_MAX = 2 ** (WINDOW_SUM_W - 1) - 1;
@@ -98,22 +101,53 @@ module elb_lms_vote_chk
     return sum;
   endfunction
 
-  function automatic int skew_expect(input out_beat_t beat, input out_beat_t next_beat,
-                                     input bit boundary_drop, input int sub);
-    int sum;
-    int lane;
-    int middle;
-    int right;
-    sum = 0;
+  // Skew decision of sub-converter sub from its parts. The boundary part of s_0 (group 0) and
+  // of s_3 (group 3) counts only when its neighbour beat was clean.
+  function automatic longint skew_expect(input out_beat_t beat, input out_beat_t before_beat,
+                                         input out_beat_t next_beat, input alpha_cfg_t alpha,
+                                         input bit keep_before, input bit keep_next,
+                                         input int sub);
+    longint total;
+    longint gaps     [2];
+    longint plus     [2];
+    longint minus    [2];
+    int     part;
+    int     lane;
+    int     middle;
+    int     left;
+    int     right;
+    for (int index = 0; index < 2; index++) begin
+      gaps[index]  = 0;
+      plus[index]  = 0;
+      minus[index] = 0;
+    end
     for (int group = 0; group < GROUPS; group++) begin
       lane   = group * SUBADCS + sub;
       middle = lane_value(beat, lane);
+      left   = (lane == 0) ? lane_value(before_beat, LANES - 1) : lane_value(beat, lane - 1);
       right  = (lane == LANES - 1) ? lane_value(next_beat, 0) : lane_value(beat, lane + 1);
-      if (!(lane == LANES - 1 && boundary_drop)) begin
-        sum += magnitude(middle - lane_value(beat, lane - 1)) - magnitude(right - middle);
+      part   = ((sub == 0 && group == 0) || (sub == SUBADCS - 1 && group == GROUPS - 1)) ? 1 : 0;
+      gaps[part] += longint'(magnitude(middle - left) - magnitude(right - middle));
+      plus[part] += longint'(magnitude(right));
+      minus[part] += longint'(magnitude(left));
+    end
+    total = 0;
+    for (int index = 0; index < 2; index++) begin
+      if (index == 1 && !((sub == 0 && keep_before) || (sub == SUBADCS - 1 && keep_next))) begin
+        continue;
+      end
+      total += gaps[index];
+      for (int term = 0; term < ALPHA_TERMS; term++) begin
+        if (alpha[term].on) begin
+          if (alpha[term].negative) begin
+            total -= (plus[index] >> alpha[term].shift) - (minus[index] >> alpha[term].shift);
+          end else begin
+            total += (plus[index] >> alpha[term].shift) - (minus[index] >> alpha[term].shift);
+          end
+        end
       end
     end
-    return sum;
+    return total;
   endfunction
 
   function automatic sum_sign_e sign_code(input longint value);
@@ -137,12 +171,17 @@ module elb_lms_vote_chk
   logic      [     HISTORY:1]                     gate_q;
   logic      [     HISTORY:1][    LOOP_TYPES-1:0] enable_q;
   logic      [     HISTORY:1][    LOOP_TYPES-1:0] hold_q;
+  alpha_cfg_t [    HISTORY:1]                     alpha_q;
 
   // Expected entry of the beat in the entry stage
   logic                                           open_q;
   logic                                           open_now;
   logic      [  SETTLE_W-1:0]                     settle_left_q;
   logic                                           blocked;
+  logic                                           blocked_q;
+  logic                                           next_blocked;
+  logic                                           before_clean;
+  logic                                           next_clean;
   logic      [LOOP_TYPES-1:0]                     expect_cleared;
   logic      [LOOP_TYPES-1:0]                     expect_skipped;
   logic      [LOOP_TYPES-1:0]                     expect_counted;
@@ -182,7 +221,9 @@ module elb_lms_vote_chk
     gate_q[1] <= mon_lms_gate;
     enable_q[1] <= cfg_enable;
     hold_q[1] <= cfg_hold;
+    alpha_q[1] <= cfg_alpha;
     for (int age = 2; age <= HISTORY; age++) begin
+      alpha_q[age] <= alpha_q[age-1];
       beat_q[age] <= beat_q[age-1];
       over_range_q[age] <= over_range_q[age-1];
       gate_q[age] <= gate_q[age-1];
@@ -212,6 +253,25 @@ module elb_lms_vote_chk
   // The entry in the cycle of the close pulse is on edge C + 1, the first settling one
   assign blocked = open_now || (settle_left_q != '0);
 
+  // Settling of the neighbours of the entry stage beat: the one before it entered on the last
+  // edge, and the one after it enters on the next edge, after any close of this entry
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) begin
+      blocked_q <= 1'b1;
+    end else begin
+      blocked_q <= blocked;
+    end
+  end
+
+  assign next_blocked = (close_now != '0) || (open_now && !step_vote_done) || step_vote_done
+                      || (settle_left_q > SETTLE_W'(1));
+
+  // Clean neighbours for the boundary parts
+  assign before_clean = enable_q[ENTRY+1][LOOP_SKEW] && !hold_q[ENTRY+1][LOOP_SKEW]
+                      && !gate_q[ENTRY+1] && !over_range_q[ENTRY+1] && !blocked_q;
+  assign next_clean = enable_q[ENTRY-1][LOOP_SKEW] && !hold_q[ENTRY-1][LOOP_SKEW]
+                    && !gate_q[ENTRY-1] && !over_range_q[ENTRY-1] && !next_blocked;
+
   // Expected gating of the entry stage beat
   always_comb begin
     for (int loop_type = 0; loop_type < LOOP_TYPES; loop_type++) begin
@@ -227,7 +287,7 @@ module elb_lms_vote_chk
   end
 
   assign history_known = filled && !$isunknown(
-      {over_range_q, gate_q[ENTRY], enable_q[ENTRY], hold_q[ENTRY]}
+      {over_range_q, gate_q, enable_q, hold_q, alpha_q[ENTRY]}
   );
 
   // Window model, driven by the entries that the checks below tie to the expected ones
@@ -237,12 +297,12 @@ module elb_lms_vote_chk
                            && model_count_q[loop_type] == WINDOW_COUNT_W'(VOTE_WINDOW - 1);
     end
     for (int decision = 0; decision < DECISIONS; decision++) begin
-      if (decision < DECISION_SKEW1) begin
+      if (decision < DECISION_SKEW0) begin
         sum_next[decision] = longint'(offset_gain_sum[decision])
                            + longint'(offset_gain_decision[decision]);
       end else begin
-        sum_next[decision] = longint'($signed(skew_sum[decision-DECISION_SKEW1+1])) +
-            longint'($signed(skew_decision[decision-DECISION_SKEW1+1]));
+        sum_next[decision] = longint'($signed(skew_sum[decision-DECISION_SKEW0])) +
+            longint'($signed(skew_decision[decision-DECISION_SKEW0]));
       end
     end
   end
@@ -262,7 +322,7 @@ module elb_lms_vote_chk
       end
       expect_close_q <= close_now;
       for (int decision = 0; decision < DECISIONS; decision++) begin
-        if (close_now[(decision<DECISION_SKEW1)?loop_of(decision) : LOOP_SKEW]) begin
+        if (close_now[(decision<DECISION_SKEW0)?loop_of(decision) : LOOP_SKEW]) begin
           expect_sign_q[decision] <= sign_code(sum_next[decision]);
         end
       end
@@ -330,7 +390,7 @@ module elb_lms_vote_chk
     end
   end
 
-  for (genvar decision = 0; decision < DECISION_SKEW1; decision++) begin : gen_offset_gain
+  for (genvar decision = 0; decision < DECISION_SKEW0; decision++) begin : gen_offset_gain
     localparam int LOOP = loop_of(decision);
     localparam int SUB = (decision < DECISION_GAIN1) ? decision : decision - DECISION_GAIN1 + 1;
 
@@ -366,17 +426,23 @@ module elb_lms_vote_chk
   end
 
   if (HAS_SKEW) begin : gen_skew
-    for (genvar sub = 1; sub < SUBADCS; sub++) begin : gen_sub
-      localparam int unsigned DECISION = DECISION_SKEW1 + sub - 1;
+    for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_sub
+      localparam int unsigned DECISION = DECISION_SKEW0 + sub;
 
-      // The boundary term is dropped when the next beat is gated
+      // Boundary parts are dropped whole when the neighbour beat is not clean
       a_decision :
       assert property (@(posedge clk) disable iff (!enabled)
-          entry_counted[LOOP_SKEW] |-> longint'($signed(
+          entry_counted[LOOP_SKEW] && history_known |-> longint'($signed(
           skew_decision[sub]
-      )) == longint'(skew_expect(
-          beat_q[ENTRY], beat_q[ENTRY-1], over_range_q[ENTRY-1] || gate_q[ENTRY-1], sub
-      )));
+      )) == skew_expect(
+          beat_q[ENTRY],
+          beat_q[ENTRY+1],
+          beat_q[ENTRY-1],
+          alpha_q[ENTRY],
+          before_clean,
+          next_clean,
+          sub
+      ));
 
       a_sum_cleared :
       assert property (@(posedge clk) disable iff (!enabled)
@@ -424,10 +490,10 @@ module elb_lms_vote_chk
           vote_step_sign[DECISION] == expect_sign_q[DECISION]);
     end
   end else begin : gen_go
-    for (genvar sub = 1; sub < SUBADCS; sub++) begin : gen_sub
+    for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_sub
       a_no_skew_sign :
       assert property (@(posedge clk) disable iff (!enabled)
-          vote_step_sign[DECISION_SKEW1+sub-1] == SUM_ZERO);
+          vote_step_sign[DECISION_SKEW0+sub] == SUM_ZERO);
     end
   end
 
