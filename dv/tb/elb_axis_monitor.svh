@@ -5,6 +5,7 @@ typedef class elb_scoreboard;
 class elb_axis_block;
   tb_out_beat_t     data            [$];
   bit               has_tuser;
+  bit               has_break;
   bit               has_tlast;
   bit               cut_by_reset;
   realtime          start_time;
@@ -44,6 +45,7 @@ class elb_axis_monitor;
   longint unsigned blocks_closed;
   int unsigned protocol_errors;
   int unsigned orphan_beats;
+  int unsigned break_beats;
 
   local bit started;
 
@@ -58,6 +60,7 @@ class elb_axis_monitor;
     blocks_closed = 0;
     protocol_errors = 0;
     orphan_beats = 0;
+    break_beats = 0;
     started = 1'b0;
     open_block = null;
     sb = null;
@@ -90,7 +93,7 @@ class elb_axis_monitor;
   local task collect();
     bit held;
     tb_out_beat_t held_data;
-    bit held_user;
+    bit [TB_TUSER_W-1:0] held_user;
     bit held_last;
     held = 1'b0;
     forever begin
@@ -128,15 +131,26 @@ class elb_axis_monitor;
           $error("elb_axis_monitor: unknown payload on a transfer");
         end
         beats_seen++;
-        if (vif.mon_cb.tuser === 1'b1) begin
+        // The break mark only ever rides on a block's first beat
+        if (vif.mon_cb.tuser[TB_TUSER_BREAK] === 1'b1) begin
+          break_beats++;
+          if (vif.mon_cb.tuser[TB_TUSER_START] !== 1'b1) begin
+            protocol_errors++;
+            $error("elb_axis_monitor: tuser[%0d] without tuser[%0d]", TB_TUSER_BREAK,
+                   TB_TUSER_START);
+          end
+        end
+        if (vif.mon_cb.tuser[TB_TUSER_START] === 1'b1) begin
           close_block(1'b0);
           open_block = new();
           open_block.has_tuser = 1'b1;
+          open_block.has_break = vif.mon_cb.tuser[TB_TUSER_BREAK] === 1'b1;
           open_block.start_time = $realtime;
         end else if (open_block == null) begin
           orphan_beats++;
           open_block = new();
           open_block.has_tuser = 1'b0;
+          open_block.has_break = 1'b0;
           open_block.start_time = $realtime;
         end
         open_block.data.push_back(vif.mon_cb.tdata);

@@ -23,6 +23,26 @@ class elb_scoreboard;
   longint unsigned beats_wrong;
   int unsigned max_reports;
 
+  // Break marks: the block last taken from the stream, and whether a system reset came after it
+  bit have_previous;
+  elb_frame_block_t previous_block;
+  bit sys_reset_since;
+  int unsigned marks_expected;
+  int unsigned marks_seen;
+  int unsigned marks_wrong;
+  int unsigned unmarked_blocks;
+  int unsigned marks_after_lock;
+  int unsigned marks_after_gap;
+  int unsigned marks_after_adc_reset;
+  int unsigned marks_after_sys_reset;
+
+  // Causes of a break mark, sampled per marked block: 0 first block, 1 a gap in the beats,
+  // 2 converter reset, 3 system reset
+  covergroup break_cg with function sample (int unsigned cause);
+    cause_cp: coverpoint cause {bins first = {0}; bins gap = {1}; bins adc_reset = {2};
+                                bins sys_reset = {3};}
+  endgroup
+
   function new(elb_tb_cfg cfg, elb_conv_model conv, elb_ref_model dp, elb_frame_model frame);
     this.cfg = cfg;
     this.conv = conv;
@@ -37,6 +57,17 @@ class elb_scoreboard;
     blocks_missing = 0;
     beats_compared = 0;
     beats_wrong = 0;
+    have_previous = 1'b0;
+    sys_reset_since = 1'b0;
+    marks_expected = 0;
+    marks_seen = 0;
+    marks_wrong = 0;
+    unmarked_blocks = 0;
+    marks_after_lock = 0;
+    marks_after_gap = 0;
+    marks_after_adc_reset = 0;
+    marks_after_sys_reset = 0;
+    break_cg = new();
   endfunction
 
   function void fail(string msg);
@@ -110,6 +141,48 @@ class elb_scoreboard;
     block.matched = 1'b1;
     block.frame_block = taken;
     block.resets_at_start = frame.converter_resets;
+    check_break(block, taken);
+  endfunction
+
+  // A block carries the break mark exactly when its first beat does not follow the last beat of
+  // the block before it on the stream: the first block, one after a gap (lock regained, a block
+  // refused), one of a newer converter epoch, and the first after a system reset
+  function void check_break(elb_axis_block block, elb_frame_block_t taken);
+    bit expected;
+    int unsigned cause;
+    expected = 1'b1;
+    cause = 0;
+    if (have_previous) begin
+      if (taken.epoch != previous_block.epoch) cause = 2;
+      else if (sys_reset_since) cause = 3;
+      else if (taken.first_beat != previous_block.first_beat + previous_block.length) cause = 1;
+      else expected = 1'b0;
+    end
+    if (expected) begin
+      marks_expected++;
+      break_cg.sample(cause);
+      case (cause)
+        0: marks_after_lock++;
+        1: marks_after_gap++;
+        2: marks_after_adc_reset++;
+        default: marks_after_sys_reset++;
+      endcase
+    end else begin
+      unmarked_blocks++;
+    end
+    if (block.has_break) marks_seen++;
+    if (block.has_break != expected) begin
+      marks_wrong++;
+      fail($sformatf("block at beat %0d has break mark %0b, expected %0b (%s)", taken.first_beat,
+                     block.has_break, expected,
+                     !have_previous ? "first block" : $sformatf(
+                     "previous block at beat %0d, L %0d, epoch %0d; this epoch %0d; system reset between %0b",
+                     previous_block.first_beat, previous_block.length, previous_block.epoch,
+                     taken.epoch, sys_reset_since)));
+    end
+    have_previous = 1'b1;
+    previous_block = taken;
+    sys_reset_since = 1'b0;
   endfunction
 
   // Block ended by tlast, by the next tuser or by a system reset
@@ -153,6 +226,7 @@ class elb_scoreboard;
   function void stream_reset();
     longint unsigned in_flight;
     in_flight = longint'(cfg.latency() - 1);
+    sys_reset_since = 1'b1;
     frame.flush(conv.vif.edge_count > in_flight ? conv.vif.edge_count - in_flight : 0);
   endfunction
 
@@ -222,11 +296,19 @@ class elb_scoreboard;
 
   function string summary();
     return $sformatf(
-        "blocks on stream %0d, unidentified %0d, cut %0d, missing %0d; beats compared %0d, wrong %0d; switches unique %0d, ambiguous %0d, unconstrained %0d, failed %0d; %s",
+        "blocks on stream %0d, unidentified %0d, cut %0d, missing %0d; break marks seen %0d, expected %0d (first %0d, gap %0d, converter reset %0d, system reset %0d), wrong %0d, unmarked blocks %0d; beats compared %0d, wrong %0d; switches unique %0d, ambiguous %0d, unconstrained %0d, failed %0d; %s",
         blocks_started,
         blocks_unidentified,
         blocks_cut,
         blocks_missing,
+        marks_seen,
+        marks_expected,
+        marks_after_lock,
+        marks_after_gap,
+        marks_after_adc_reset,
+        marks_after_sys_reset,
+        marks_wrong,
+        unmarked_blocks,
         beats_compared,
         beats_wrong,
         dp.unique_switches,

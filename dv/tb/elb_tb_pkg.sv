@@ -71,11 +71,11 @@ interface elb_axis_if (
 );
   import elb_pkg::*;
 
-  logic              tvalid;
-  logic              tready;
-  logic [BEAT_W-1:0] tdata;
-  logic              tuser;
-  logic              tlast;
+  logic                   tvalid;
+  logic                   tready;
+  logic [     BEAT_W-1:0] tdata;
+  logic [AXIS_USER_W-1:0] tuser;
+  logic                   tlast;
 
   clocking mon_cb @(posedge clk);
     default input #1step;
@@ -111,6 +111,11 @@ endinterface
 
 package elb_tb_pkg;
   import elb_pkg::*;
+
+  // tuser[0] starts a block, tuser[1] marks the first block after a break in the sample sequence
+  localparam int unsigned TB_TUSER_W = AXIS_USER_W;
+  localparam int unsigned TB_TUSER_START = 0;
+  localparam int unsigned TB_TUSER_BREAK = 1;
 
   // Converter beat as presented at the port
   typedef struct packed {

@@ -44,12 +44,6 @@ module tb_elb_tiadc
 
   assign probe_if.edge_count = adc_if.edge_count;
 
-  // Both tuser bits of the device. The stream interface carries the block start (bit 0), and
-  // the break mark (bit 1) is read here.
-  logic [AXIS_USER_W-1:0] axis_tuser;
-
-  assign axis_if.tuser = axis_tuser[0];
-
   // Device under test
   if (VARIANT != 0) begin : g_gos
     elb_tiadc_gos u_dut (
@@ -73,7 +67,7 @@ module tb_elb_tiadc
         .axis_tvalid   (axis_if.tvalid),
         .axis_tready   (axis_if.tready),
         .axis_tdata    (axis_if.tdata),
-        .axis_tuser    (axis_tuser),
+        .axis_tuser    (axis_if.tuser),
         .axis_tlast    (axis_if.tlast),
         .alarm_irq     (sys_if.alarm_irq),
         .status        (sys_if.status)
@@ -109,7 +103,7 @@ module tb_elb_tiadc
         .axis_tvalid   (axis_if.tvalid),
         .axis_tready   (axis_if.tready),
         .axis_tdata    (axis_if.tdata),
-        .axis_tuser    (axis_tuser),
+        .axis_tuser    (axis_if.tuser),
         .axis_tlast    (axis_if.tlast),
         .alarm_irq     (sys_if.alarm_irq),
         .status        (sys_if.status)

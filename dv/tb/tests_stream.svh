@@ -174,7 +174,7 @@ class stream_tb_bubble_watch;
       if (vif.mon_cb.rst_n !== 1'b1) begin
         in_block = 1'b0;
       end else if (vif.mon_cb.tvalid === 1'b1 && vif.mon_cb.tready === 1'b1) begin
-        if (vif.mon_cb.tuser === 1'b1) in_block = 1'b1;
+        if (vif.mon_cb.tuser[TB_TUSER_START] === 1'b1) in_block = 1'b1;
         if (vif.mon_cb.tlast === 1'b1) in_block = 1'b0;
       end else if (in_block && enable && vif.mon_cb.tready === 1'b1) begin
         bubbles++;
@@ -540,7 +540,7 @@ task automatic stream_underflow(elb_env env);
     // A few beats into a block on the stream
     do @(env.axis_vif.mon_cb);
     while (!(env.axis_vif.mon_cb.tvalid === 1'b1 && env.axis_vif.mon_cb.tready === 1'b1 &&
-             env.axis_vif.mon_cb.tuser === 1'b1));
+             env.axis_vif.mon_cb.tuser[TB_TUSER_START] === 1'b1));
     env.wait_sys(2 * round);
     stream_tb_adc_clock_hold(env, 1'b1);
 
@@ -940,6 +940,128 @@ task automatic regs_overflow_status(elb_env env);
   stream_tb_finish(env);
 endtask
 
+// Break marks: one stage of the test, checked when it ends. The stage must have added `marks`
+// expected marks of its cause, and at least `following` unmarked blocks after them.
+task automatic stream_tb_break_stage(elb_env env, string stage, int unsigned cause_count,
+                                     input int unsigned cause_before, int unsigned marks,
+                                     int unsigned unmarked_before, int unsigned following);
+  $display("stream: %s: %0d break marks of its cause, %0d unmarked blocks", stage,
+           cause_count - cause_before, env.sb.unmarked_blocks - unmarked_before);
+  if (cause_count - cause_before < marks)
+    env.fail($sformatf("stream: %s: %0d break marks expected by the model, %0d or more wanted; stimulus error",
+                       stage, cause_count - cause_before, marks));
+  if (env.sb.unmarked_blocks - unmarked_before < following)
+    env.fail($sformatf("stream: %s: only %0d unmarked blocks followed; stimulus error", stage,
+                       env.sb.unmarked_blocks - unmarked_before));
+endtask
+
+// The break mark after lock, after blocks refused for room and after lock lost to a moved pulse
+// and regained. Every block is checked by the scoreboard; the stages make sure each cause occurs
+// and that unmarked blocks follow it.
+task automatic stream_break_lock_drop(elb_env env);
+  int unsigned cause_before;
+  int unsigned unmarked_before;
+  longint unsigned period;
+  longint unsigned boundary;
+  period = 16;
+  stream_tb_setup(env, 8, 2, 1'b1);
+  env.sb.drops_forbidden = 1'b0;
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, period));
+  stream_tb_wait_lock(env, 400);
+  env.wait_adc(400);
+  stream_tb_break_stage(env, "after lock", env.sb.marks_after_lock, 0, 1, 0, 20);
+
+  // A stall long enough to refuse whole blocks
+  cause_before = env.sb.marks_after_gap;
+  unmarked_before = env.sb.unmarked_blocks;
+  stream_tb_ready(env, 0);
+  env.wait_sys(2000 + $urandom_range(1000));
+  stream_tb_ready(env, 100);
+  env.wait_adc(800);
+  stream_tb_break_stage(env, "after the stall", env.sb.marks_after_gap, cause_before, 1,
+                        unmarked_before, 20);
+  if (env.frame_model.skipped_frames == 0) env.fail("stream: the stall refused no block; stimulus error");
+
+  // The train moves by one beat: lock drops at the next frame start and returns four frames on
+  cause_before = env.sb.marks_after_gap;
+  unmarked_before = env.sb.unmarked_blocks;
+  boundary = env.conv.next_beat() + 2 * period;
+  boundary = boundary - (boundary - env.conv.sync_first) % period;
+  stream_tb_wait_beat(env, boundary - 4);
+  env.conv.set_sync_train(boundary + 1 + $urandom_range(3), period);
+  env.wait_adc(int'(period) * 8);
+  stream_tb_wait_lock(env, period * 8);
+  env.wait_adc(600);
+  stream_tb_break_stage(env, "after relock", env.sb.marks_after_gap, cause_before, 1,
+                        unmarked_before, 20);
+
+  // Backpressure bursts without a refusal mark nothing
+  unmarked_before = env.sb.unmarked_blocks;
+  env.axis.ready_mode = READY_BURSTS;
+  env.axis.burst_on_max = 40;
+  env.axis.burst_off_max = 8;
+  env.wait_adc(1500);
+  stream_tb_finish(env);
+  if (env.sb.marks_wrong != 0) env.fail($sformatf("stream: %0d blocks with a wrong break mark", env.sb.marks_wrong));
+endtask
+
+// The break mark after a converter reset and after a system reset, each once short and once
+// long, in mid-traffic with tready toggling
+task automatic stream_break_resets(elb_env env);
+  int unsigned cause_before;
+  int unsigned unmarked_before;
+  // A frame of 64 beats leaves room for a reset and the FRAME_CFG write between two pulses. The
+  // coefficients stay at identity, which a converter reset restores.
+  stream_tb_setup(env, 16, 4);
+  env.sb.drops_forbidden = 1'b0;
+  env.axis.ready_mode = READY_RANDOM;
+  env.axis.ready_percent = 95;
+  void'(stream_tb_start_train(env, 64));
+  stream_tb_wait_lock(env, 400);
+  env.wait_adc(500);
+  stream_tb_break_stage(env, "after lock", env.sb.marks_after_lock, 0, 1, 0, 10);
+
+  for (int unsigned round = 0; round < 2; round++) begin
+    // Converter reset, away from a pulse, then FRAME_CFG again and relock
+    cause_before = env.sb.marks_after_adc_reset;
+    unmarked_before = env.sb.unmarked_blocks;
+    stream_tb_wait_pulse_free(env, 0, 20);
+    #($urandom_range(6000) * 1ps);
+    env.set_adc_reset(1'b1);
+    if (round == 1) begin
+      env.wait_adc(200);
+      #($urandom_range(12000) * 1ps);
+    end else begin
+      #(12.5ns);
+    end
+    env.set_adc_reset(1'b0);
+    env.wait_sys(50);
+    stream_tb_wait_pulse_free(env, 40, 20);
+    stream_tb_write_frame_cfg_retry(env, 16, 4);
+    stream_tb_wait_lock(env, 600);
+    env.wait_adc(700);
+    stream_tb_break_stage(env, $sformatf("after converter reset %0d", round),
+                          env.sb.marks_after_adc_reset, cause_before, 1, unmarked_before, 10);
+
+    // System reset; lock is kept
+    cause_before = env.sb.marks_after_sys_reset;
+    unmarked_before = env.sb.unmarked_blocks;
+    #($urandom_range(10000) * 1ps);
+    env.set_sys_reset(1'b1);
+    if (round == 1) env.wait_sys(200);
+    else #(10.417ns);
+    @(posedge env.sys_vif.clk);
+    #1;
+    env.set_sys_reset(1'b0);
+    env.wait_adc(700);
+    stream_tb_break_stage(env, $sformatf("after system reset %0d", round),
+                          env.sb.marks_after_sys_reset, cause_before, 1, unmarked_before, 10);
+  end
+  stream_tb_finish(env, 1'b0);
+  if (env.sb.marks_wrong != 0) env.fail($sformatf("stream: %0d blocks with a wrong break mark", env.sb.marks_wrong));
+endtask
+
 task automatic stream_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -959,6 +1081,8 @@ task automatic stream_run_test(string name, elb_env env, output bit known);
     "stream_drop_count_reads": stream_drop_count_reads(env);
     "stream_cfg_on_lock": stream_cfg_on_lock(env);
     "stream_cfg_pending_moved": stream_cfg_pending_moved(env);
+    "stream_break_lock_drop": stream_break_lock_drop(env);
+    "stream_break_resets": stream_break_resets(env);
     default: known = 1'b0;
   endcase
 endtask
