@@ -12,6 +12,15 @@ localparam int unsigned TB_LMS_GAIN_ONE = 1048576;
 localparam int unsigned TB_LMS_GEAR_MAX = 15;
 localparam int unsigned TB_LMS_DROP_COUNT_MAX = 15;
 
+// Why a beat is not clean for skew, first reason that applies
+localparam int TB_LMS_CLEAN = -1;
+localparam int TB_LMS_UNCLEAN_DISABLED = 0;
+localparam int TB_LMS_UNCLEAN_HELD = 1;
+localparam int TB_LMS_UNCLEAN_GATED = 2;
+localparam int TB_LMS_UNCLEAN_OVER_RANGE = 3;
+localparam int TB_LMS_UNCLEAN_SETTLING = 4;
+localparam int TB_LMS_UNCLEAN_CAUSES = 5;
+
 typedef struct {
   bit          locked;
   bit          last_up;
@@ -88,6 +97,7 @@ class elb_lms_model;
   // Last edge processed, and LOOP_CTRL after each recent edge
   longint unsigned last_edge;
   bit [31:0] ctrl_after[longint unsigned];
+  bit [31:0] alpha_after[longint unsigned];
 
   // Writes seen at the probe from the bridge and from recovery
   elb_lms_write_t bridge_writes[$];
@@ -111,6 +121,11 @@ class elb_lms_model;
 
   local bit reset_pending;
 
+  // Whether the beat that entered on the previous edge was clean for skew, for the boundary part
+  // of s_0 in the next beat
+  bit skew_previous_clean;
+  int skew_previous_cause;
+
   // Store words and coefficient states as they stood one cycle earlier, for the step size of a
   // decision slot, which is prepared a cycle ahead
   bit [31:0] store_lag[TB_STORE_WORDS];
@@ -133,6 +148,10 @@ class elb_lms_model;
   longint unsigned beats_settling;
   longint unsigned beats_cleared;
   longint unsigned boundary_drops;
+  longint unsigned first_drops;
+  longint unsigned last_drops;
+  // Dropped boundary parts by part (0 of s_0, 1 of s_3) and by why the neighbour was not clean
+  longint unsigned part_drops[2][TB_LMS_UNCLEAN_CAUSES];
   int unsigned windows[LOOP_TYPES];
   int unsigned sequences;
   int unsigned steps;
@@ -178,6 +197,14 @@ class elb_lms_model;
     type_move_cx: cross type_cp, move_cp;
   endgroup
 
+  // Dropped boundary parts: part 0 of s_0, 1 of s_3, by the neighbour's first reason
+  covergroup lms_part_drop_cg with function sample (int part, int cause);
+    part_cp: coverpoint part {bins s0_first = {0}; bins s3_last = {1};}
+    cause_cp: coverpoint cause {bins held = {TB_LMS_UNCLEAN_HELD}; bins gated = {TB_LMS_UNCLEAN_GATED};
+                                bins settling = {TB_LMS_UNCLEAN_SETTLING};}
+    part_cause_cx: cross part_cp, cause_cp;
+  endgroup
+
   // Event 0 lock, 1 loss of lock by a drop, 2 runaway, 3 snapshot
   covergroup lms_event_cg with function sample (int loop_type, int unsigned kind);
     type_cp: coverpoint loop_type {bins offset = {0}; bins gain = {1}; bins skew = {2};}
@@ -199,6 +226,7 @@ class elb_lms_model;
     lms_drop_cg = new();
     lms_centre_cg = new();
     lms_event_cg = new();
+    lms_part_drop_cg = new();
     active = 1'b0;
     gate_disagreements = 0;
     first_gate_disagreement = 0;
@@ -214,6 +242,9 @@ class elb_lms_model;
     beats_settling = 0;
     beats_cleared = 0;
     boundary_drops = 0;
+    first_drops = 0;
+    last_drops = 0;
+    foreach (part_drops[p, c]) part_drops[p][c] = 0;
     sequences = 0;
     steps = 0;
     centring_steps = 0;
@@ -263,9 +294,9 @@ class elb_lms_model;
     return cfg.is_gos() ? COEFS : COEFS - SUBADCS;
   endfunction
 
-  // g_0 and s_0 are moved by centring only
+  // g_0 is moved by centring only; every offset and every skew takes its own decision
   static function bit decision_driven(int c);
-    return c / SUBADCS == LOOP_OFFSET || c % SUBADCS != 0;
+    return c / SUBADCS != LOOP_GAIN || c % SUBADCS != 0;
   endfunction
 
   // Converter reset: store, windows, states and sequence back to reset
@@ -285,6 +316,8 @@ class elb_lms_model;
     slot_snapshot = 1'b0;
     settle_valid = 1'b0;
     settle_end = 0;
+    skew_previous_clean = 1'b0;
+    skew_previous_cause = TB_LMS_UNCLEAN_DISABLED;
   endfunction
 
   function void reset_state(int c);
@@ -512,33 +545,68 @@ class elb_lms_model;
     return int'(sign_extend(y[OUT_W*lane+:OUT_W], OUT_W));
   endfunction
 
-  // Decisions of one beat for every sub-converter of loop type t. The skew decision is a sum of
-  // magnitude differences; with drop_boundary the term of sub-converter 3 in group 3 counts 0.
-  function void decisions(longint unsigned beat, int t, bit drop_boundary,
-                          output longint decision[SUBADCS]);
-    tb_out_beat_t y;
-    int sample[LANES+1];
-    int left;
-    int right;
-    y = y_of(beat);
-    for (int i = 0; i < LANES; i++) sample[i] = out_sample(y, i);
-    sample[LANES] = (t == LOOP_SKEW) ? out_sample(y_of(beat + 1), 0) : 0;
-    foreach (decision[k]) decision[k] = 0;
-    for (int j = 0; j < GROUPS; j++) begin
-      for (int k = 0; k < SUBADCS; k++) begin
-        case (t)
-          LOOP_OFFSET: decision[k] += sgn(sample[4*j+k]);
-          LOOP_GAIN:
-          if (k != 0) decision[k] += sgn(absolute(sample[4*j]) - absolute(sample[4*j+k]));
-          default:
-          if (k != 0 && !(drop_boundary && j == GROUPS - 1 && k == SUBADCS - 1)) begin
-            left = absolute(sample[4*j+k] - sample[4*j+k-1]);
-            right = absolute(sample[4*j+k+1] - sample[4*j+k]);
-            decision[k] += longint'(left - right);
-          end
-        endcase
-      end
+  // Value of one skew part of sub-converter k over groups first..last: the gap sum plus the alpha
+  // value from ALPHA_CFG. Lane i of the beat is sample[i + 1], with lane 15 of the previous beat
+  // in sample[0] and lane 0 of the next one in sample[LANES + 1].
+  static function longint part_value(const ref int sample[LANES+2], input int k, int first,
+                                     int last, bit [31:0] alpha);
+    longint gaps;
+    longint right_level;
+    longint left_level;
+    longint term;
+    longint alpha_value;
+    int lane;
+    gaps = 0;
+    right_level = 0;
+    left_level = 0;
+    for (int j = first; j <= last; j++) begin
+      lane = 4 * j + k + 1;
+      gaps += longint'(absolute(sample[lane] - sample[lane-1]) -
+                       absolute(sample[lane+1] - sample[lane]));
+      right_level += longint'(absolute(sample[lane+1]));
+      left_level += longint'(absolute(sample[lane-1]));
     end
+    alpha_value = 0;
+    for (int t = 0; t < 3; t++) begin
+      if (!alpha[8*t+7]) continue;
+      term = (right_level >>> alpha[8*t+:4]) - (left_level >>> alpha[8*t+:4]);
+      alpha_value += alpha[8*t+6] ? -term : term;
+    end
+    return gaps + alpha_value;
+  endfunction
+
+  // Decisions of one beat for every sub-converter of loop type t. A skew decision is the sum of
+  // the values of its parts: s_1 and s_2 one part of groups 0..3, s_0 an inner part of groups
+  // 1..3 and a boundary part of group 0, s_3 an inner part of groups 0..2 and a boundary part of
+  // group 3. drop_first drops the boundary part of s_0, drop_last that of s_3.
+  function void decisions(longint unsigned beat, int t, bit drop_first, bit drop_last,
+                          bit [31:0] alpha, output longint decision[SUBADCS]);
+    tb_out_beat_t y;
+    int sample[LANES+2];
+    y = y_of(beat);
+    for (int i = 0; i < LANES; i++) sample[i+1] = out_sample(y, i);
+    sample[0] = (t == LOOP_SKEW) ? out_sample(y_of(beat - 1), LANES - 1) : 0;
+    sample[LANES+1] = (t == LOOP_SKEW) ? out_sample(y_of(beat + 1), 0) : 0;
+    foreach (decision[k]) decision[k] = 0;
+    case (t)
+      LOOP_OFFSET: begin
+        for (int j = 0; j < GROUPS; j++)
+          for (int k = 0; k < SUBADCS; k++) decision[k] += sgn(sample[4*j+k+1]);
+      end
+      LOOP_GAIN: begin
+        for (int j = 0; j < GROUPS; j++)
+          for (int k = 1; k < SUBADCS; k++)
+            decision[k] += sgn(absolute(sample[4*j+1]) - absolute(sample[4*j+k+1]));
+      end
+      default: begin
+        decision[0] = part_value(sample, 0, 1, GROUPS - 1, alpha);
+        if (!drop_first) decision[0] += part_value(sample, 0, 0, 0, alpha);
+        decision[1] = part_value(sample, 1, 0, GROUPS - 1, alpha);
+        decision[2] = part_value(sample, 2, 0, GROUPS - 1, alpha);
+        decision[3] = part_value(sample, 3, 0, GROUPS - 2, alpha);
+        if (!drop_last) decision[3] += part_value(sample, 3, GROUPS - 1, GROUPS - 1, alpha);
+      end
+    endcase
   endfunction
 
   // Direction of a decision slot: a positive sum raises offset and gain and lowers skew
@@ -697,13 +765,15 @@ class elb_lms_model;
                      est_data, what));
   endfunction
 
-  // The centring slot of g_0 or s_0 is followed by a snapshot cycle when every decision-driven
-  // coefficient of its type is LOCKED and the value it leaves is not at a bound
+  // The centring slot of g_0 is followed by a snapshot cycle when every decision-driven
+  // coefficient of its type is LOCKED and the value it leaves is not at a bound. s_0 takes its
+  // snapshots in its own decision slots.
   function bit centre_snapshot_due(int c, longint value);
     int t;
     t = c / SUBADCS;
-    if (c % SUBADCS != 0) return 1'b0;
-    for (int k = 1; k < SUBADCS; k++) if (!state[t*SUBADCS+k].locked) return 1'b0;
+    if (decision_driven(c)) return 1'b0;
+    for (int k = 0; k < SUBADCS; k++)
+      if (decision_driven(t * SUBADCS + k) && !state[t*SUBADCS+k].locked) return 1'b0;
     return value != coef_low(c) && value != coef_high(c);
   endfunction
 
@@ -825,6 +895,23 @@ class elb_lms_model;
     return beat < conv.beats.size() && conv.beats[beat].over_range != '0;
   endfunction
 
+  function bit [31:0] ctrl_of(longint unsigned seen);
+    return ctrl_after.exists(seen) ? ctrl_after[seen] : TB_RESET_LOOP_CTRL;
+  endfunction
+
+  // Why a beat is not clean for skew, or TB_LMS_CLEAN: the loop enabled and not held and the
+  // gate down in the cycle after edge `seen`, no over-range bit, and not settling
+  function int skew_unclean(longint unsigned beat, longint unsigned seen, bit settling);
+    bit [31:0] ctrl;
+    ctrl = ctrl_of(seen);
+    if (!ctrl[LOOP_CTRL_ENABLE_LSB+LOOP_SKEW]) return TB_LMS_UNCLEAN_DISABLED;
+    if (ctrl[LOOP_CTRL_HOLD_LSB+LOOP_SKEW]) return TB_LMS_UNCLEAN_HELD;
+    if (mon_model.gate_after(seen)) return TB_LMS_UNCLEAN_GATED;
+    if (beat_over_range(beat)) return TB_LMS_UNCLEAN_OVER_RANGE;
+    if (settling) return TB_LMS_UNCLEAN_SETTLING;
+    return TB_LMS_CLEAN;
+  endfunction
+
   // One beat's entry into the windows: the beat sampled on edge c enters on edge c + DP + 4,
   // with the gate and LOOP_CTRL of the cycle after edge c + DP - 1
   local function void enter_beat(longint unsigned edge_number, ref bit closed[LOOP_TYPES]);
@@ -833,20 +920,30 @@ class elb_lms_model;
     bit [31:0] ctrl;
     bit gate;
     bit settling;
+    bit settling_next;
     bit over_range;
     bit neighbour_over_range;
-    bit next_gated;
+    bit drop_first;
+    bit drop_last;
+    int cause;
+    int next_cause;
+    bit [31:0] alpha;
     longint decision[SUBADCS];
     foreach (closed[t]) closed[t] = 1'b0;
-    if (edge_number < dp_stages() + TB_LMS_ENTRY + 2) return;
+    if (edge_number < dp_stages() + TB_LMS_ENTRY + 2) begin
+      skew_previous_clean = 1'b0;
+      skew_previous_cause = TB_LMS_UNCLEAN_DISABLED;
+      return;
+    end
     beat = edge_number - dp_stages() - TB_LMS_ENTRY;
     seen = beat + dp_stages() - 1;
-    ctrl = ctrl_after.exists(seen) ? ctrl_after[seen] : TB_RESET_LOOP_CTRL;
+    ctrl = ctrl_of(seen);
     gate = mon_model.gate_after(seen);
     settling = seq_running || (settle_valid && edge_number <= settle_end);
     over_range = beat_over_range(beat);
     neighbour_over_range = beat_over_range(beat - 1) || beat_over_range(beat + 1);
-    next_gated = beat_over_range(beat + 1) || mon_model.gate_after(seen + 1);
+    cause = skew_unclean(beat, seen, settling);
+    alpha = alpha_after.exists(seen) ? alpha_after[seen] : TB_RESET_ALPHA_CFG;
     for (int t = 0; t < loop_types(); t++) begin
       if (!ctrl[LOOP_CTRL_ENABLE_LSB+t]) begin
         if (window_count[t] != 0) beats_cleared++;
@@ -868,14 +965,37 @@ class elb_lms_model;
           window_count[t] = 0;
           for (int k = 0; k < SUBADCS; k++) window_sum[t][k] = 0;
         end
-        if (t == LOOP_SKEW && next_gated) boundary_drops++;
-        decisions(beat, t, t == LOOP_SKEW && next_gated, decision);
+        drop_first = 1'b0;
+        drop_last = 1'b0;
+        if (t == LOOP_SKEW) begin
+          // A boundary part is dropped whole when the beat across the boundary is not clean.
+          // The next beat settles when any window closes on this edge.
+          settling_next = seq_running || closed[LOOP_OFFSET] || closed[LOOP_GAIN] ||
+              window_count[t] + 1 == VOTE_WINDOW || (settle_valid && edge_number + 1 <= settle_end);
+          next_cause = skew_unclean(beat + 1, seen + 1, settling_next);
+          drop_first = !skew_previous_clean;
+          drop_last = next_cause != TB_LMS_CLEAN;
+          if (drop_first) begin
+            first_drops++;
+            part_drops[0][skew_previous_cause]++;
+            lms_part_drop_cg.sample(0, skew_previous_cause);
+          end
+          if (drop_last) begin
+            last_drops++;
+            part_drops[1][next_cause]++;
+            lms_part_drop_cg.sample(1, next_cause);
+          end
+          if (drop_first || drop_last) boundary_drops++;
+        end
+        decisions(beat, t, drop_first, drop_last, alpha, decision);
         for (int k = 0; k < SUBADCS; k++) window_sum[t][k] += decision[k];
         window_count[t]++;
         beats_counted++;
         if (window_count[t] == VOTE_WINDOW) closed[t] = 1'b1;
       end
     end
+    skew_previous_clean = cause == TB_LMS_CLEAN;
+    skew_previous_cause = cause;
   endfunction
 
   // Smallest exponent in use among the decision-driven coefficients of a type
@@ -883,7 +1003,8 @@ class elb_lms_model;
     int unsigned n;
     int unsigned smallest;
     smallest = 255;
-    for (int k = 1; k < SUBADCS; k++) begin
+    for (int k = 0; k < SUBADCS; k++) begin
+      if (!decision_driven(t * SUBADCS + k)) continue;
       n = exponent(t * SUBADCS + k);
       if (n < smallest) smallest = n;
     end
@@ -1004,6 +1125,7 @@ class elb_lms_model;
         ref_model.add_switch(edge_number, elb_ref_model::identity(), "converter reset");
       reset_all();
       ctrl_after[edge_number] = store[TB_WORD_LOOP_CTRL];
+      alpha_after[edge_number] = store[TB_WORD_ALPHA_CFG];
       record_history(edge_number);
       return;
     end
@@ -1043,7 +1165,9 @@ class elb_lms_model;
                        edge_number, write_index, write_data, store[write_index]));
     end
     ctrl_after[edge_number] = store[TB_WORD_LOOP_CTRL];
+    alpha_after[edge_number] = store[TB_WORD_ALPHA_CFG];
     if (ctrl_after.exists(edge_number - 12)) ctrl_after.delete(edge_number - 12);
+    if (alpha_after.exists(edge_number - 12)) alpha_after.delete(edge_number - 12);
 
     // The probe shows the gate of the cycle that ends at this edge
     if (active && edge_number > 0 && probe_gate !== 1'bx &&
@@ -1057,6 +1181,10 @@ class elb_lms_model;
     end
 
     // Beat entry and window close
+    if (!active) begin
+      skew_previous_clean = 1'b0;
+      skew_previous_cause = TB_LMS_UNCLEAN_DISABLED;
+    end
     if (active) begin
       enter_beat(edge_number, closed);
       start_sequence(edge_number, closed);
@@ -1099,16 +1227,20 @@ class elb_lms_model;
 
   function string summary();
     return {$sformatf(
-        "gate disagreements %0d (first after edge %0d), windows %0d/%0d/%0d, sequences %0d, steps %0d (clamped %0d), centring steps %0d (blocked windows %0d), zero slots %0d, idle slots %0d, snapshots %0d, runaways %0d, locks %0d, gears up %0d down %0d, drops %0d, unlocks %0d, APB restarts %0d, same-word drops %0d, waits %0d, snapshot drops %0d, writes checked %0d; beats counted %0d, over range %0d, skew neighbour %0d, gated %0d, held %0d, settling %0d, cleared %0d, boundary terms dropped %0d; lock bits %03b",
+        "gate disagreements %0d (first after edge %0d), windows %0d/%0d/%0d, sequences %0d, steps %0d (clamped %0d), centring steps %0d (blocked windows %0d), zero slots %0d, idle slots %0d, snapshots %0d, runaways %0d, locks %0d, gears up %0d down %0d, drops %0d, unlocks %0d, APB restarts %0d, same-word drops %0d, waits %0d, snapshot drops %0d, writes checked %0d; beats counted %0d, over range %0d, skew neighbour %0d, gated %0d, held %0d, settling %0d, cleared %0d, boundary terms dropped %0d (first group %0d, last group %0d); lock bits %03b",
         gate_disagreements, first_gate_disagreement, windows[LOOP_OFFSET], windows[LOOP_GAIN],
         windows[LOOP_SKEW], sequences, steps, clamped_steps, centring_steps, centre_blocks, zero_slots,
         idle_slots, snapshots, runaways, locks, gear_ups, gear_downs, drops, unlocks, apb_restarts,
         drops_same, waits_other, snapshot_drops, writes_checked, beats_counted, beats_over_range,
         beats_neighbour, beats_gated, beats_held, beats_settling, beats_cleared, boundary_drops,
-        lock_bits()), $sformatf(
-        "; coverage gear %0.1f%%, drop %0.1f%%, centring %0.1f%%, events %0.1f%%",
+        first_drops, last_drops, lock_bits()), $sformatf(
+        "; boundary parts dropped for s_0 held %0d gated %0d settling %0d, for s_3 held %0d gated %0d settling %0d",
+        part_drops[0][TB_LMS_UNCLEAN_HELD], part_drops[0][TB_LMS_UNCLEAN_GATED],
+        part_drops[0][TB_LMS_UNCLEAN_SETTLING], part_drops[1][TB_LMS_UNCLEAN_HELD],
+        part_drops[1][TB_LMS_UNCLEAN_GATED], part_drops[1][TB_LMS_UNCLEAN_SETTLING]), $sformatf(
+        "; coverage gear %0.1f%%, drop %0.1f%%, centring %0.1f%%, events %0.1f%%, boundary parts %0.1f%%",
         lms_gear_cg.get_coverage(), lms_drop_cg.get_coverage(), lms_centre_cg.get_coverage(),
-        lms_event_cg.get_coverage())};
+        lms_event_cg.get_coverage(), lms_part_drop_cg.get_coverage())};
   endfunction
 
 endclass

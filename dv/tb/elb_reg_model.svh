@@ -15,6 +15,7 @@ localparam bit [31:0] TB_RESET_MON_OVR = 32'hFFFF_0003;
 localparam bit [31:0] TB_RESET_DWELL_CFG = 32'h2004_0010;
 localparam bit [31:0] TB_RESET_CHANGE_CFG = 32'h00B0_0400;
 localparam bit [31:0] TB_RESET_CENTRE_CFG = 32'h0800_0800;
+localparam bit [31:0] TB_RESET_ALPHA_CFG = 32'h0000_0000;
 localparam bit [31:0] TB_RESET_ALARM_MASK = 32'h0000_0FFF;
 localparam bit [31:0] TB_ALARM_BITS = 32'h0000_0FFF;
 localparam int unsigned TB_ALARM_DROP = 11;
@@ -36,12 +37,14 @@ localparam int unsigned TB_WORD_MON_OVR = 32;
 localparam int unsigned TB_WORD_DWELL_CFG = 33;
 localparam int unsigned TB_WORD_CHANGE_CFG = 34;
 localparam int unsigned TB_WORD_CENTRE_CFG = 35;
-localparam int unsigned TB_STORE_WORDS = 36;
+localparam int unsigned TB_WORD_ALPHA_CFG = 36;
+localparam int unsigned TB_STORE_WORDS = 37;
 
 // Register addresses of the new loop words
 localparam bit [11:0] TB_REG_DWELL_CFG = 12'h184;
 localparam bit [11:0] TB_REG_CHANGE_CFG = 12'h188;
 localparam bit [11:0] TB_REG_CENTRE_CFG = 12'h18C;
+localparam bit [11:0] TB_REG_ALPHA_CFG = 12'h190;
 localparam bit [11:0] TB_REG_LOOP_STATE0 = 12'h240;
 localparam bit [11:0] TB_REG_LOOP_GEAR0 = 12'h280;
 
@@ -80,6 +83,7 @@ function automatic bit [31:0] tb_word_reset(int unsigned index, bit gos);
     TB_WORD_DWELL_CFG: return TB_RESET_DWELL_CFG;
     TB_WORD_CHANGE_CFG: return TB_RESET_CHANGE_CFG;
     TB_WORD_CENTRE_CFG: return TB_RESET_CENTRE_CFG;
+    TB_WORD_ALPHA_CFG: return TB_RESET_ALPHA_CFG;
     default: return 32'd0;
   endcase
 endfunction
@@ -104,7 +108,8 @@ typedef enum int {
   CHECK_MON_LEVEL,
   CHECK_MON_OVR,
   CHECK_DWELL_CFG,
-  CHECK_CHANGE_CFG
+  CHECK_CHANGE_CFG,
+  CHECK_ALPHA_CFG
 } elb_reg_check_e;
 
 typedef struct {
@@ -226,6 +231,8 @@ class elb_reg_model;
         CHECK_CHANGE_CFG, 1'b0);
     add("CENTRE_CFG", TB_REG_CENTRE_CFG, REG_RW, 1'b1,
         TB_RESET_CENTRE_CFG, 32'hFFFF_FFFF, CHECK_NONE, 1'b0);
+    add("ALPHA_CFG", TB_REG_ALPHA_CFG, REG_RW, 1'b1, TB_RESET_ALPHA_CFG, 32'h00CF_CFCF,
+        CHECK_ALPHA_CFG, 1'b0);
     add("OVR_CAPTURE", 12'h200, REG_W1C, 1'b1, 32'h0, 32'h0000_000F, CHECK_NONE, 1'b1);
     add("FRAME_STATUS", 12'h204, REG_RO, 1'b1, 32'h0001_1000, '0, CHECK_NONE, 1'b1);
     add("DROP_COUNT", 12'h208, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
@@ -236,10 +243,10 @@ class elb_reg_model;
     add("MON_STUCK01", 12'h218, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
     add("MON_STUCK23", 12'h21C, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
     add("MON_MISSING", 12'h220, REG_RO, 1'b1, 32'h0, '0, CHECK_NONE, 1'b1);
-    // g_0 and s_0 have no loop state, and the skews read the skew loop's acquisition exponent
+    // g_0 has no loop state, and the skews read the skew loop's acquisition exponent
     for (int c = 0; c < (gos ? 12 : 8); c++) begin
       add($sformatf("LOOP_STATE%0d", c), TB_REG_LOOP_STATE0 + 12'(4 * c), REG_RO, 1'b1,
-          (c == 4 || c == 8) ? 32'h0 : (c < 8 ? 32'h0000_0C00 : 32'h0000_0D00), '0, CHECK_NONE,
+          c == 4 ? 32'h0 : (c < 8 ? 32'h0000_0C00 : 32'h0000_0D00), '0, CHECK_NONE,
           1'b0);
     end
     for (int c = 0; c < (gos ? 12 : 8); c++) begin
@@ -418,6 +425,10 @@ class elb_reg_model;
         // B may not exceed N_lock, and the change bound stays under the change block
         if (check == CHECK_LOCK_CFG && merged[15:8] > merged[7:0]) return 1'b0;
         if (check == CHECK_CHANGE_CFG && merged[27:16] >= merged[11:0]) return 1'b0;
+        // A term in use needs a shift of 1 to 12; one not in use takes any shift and sign
+        if (check == CHECK_ALPHA_CFG)
+          for (int t = 0; t < 3; t++)
+            if (merged[8*t+7] && (merged[8*t+:4] < 1 || merged[8*t+:4] > 12)) return 1'b0;
         return 1'b1;
       end
     endcase
@@ -463,13 +474,13 @@ class elb_reg_model;
   endfunction
 
   // Loop state of a coefficient whose loop has not stepped: the acquisition exponent of its
-  // type, and 0 for g_0 and s_0
+  // type, and 0 for g_0
   function bit [31:0] loop_state(int unsigned coef);
     bit [31:0] state;
     bit [31:0] acquisition;
     acquisition = value[word_of(12'h168)];
     state = '0;
-    if (coef != 4 && coef != 8) state[12:8] = acquisition[8*(coef/elb_pkg::SUBADCS)+:5];
+    if (coef != 4) state[12:8] = acquisition[8*(coef/elb_pkg::SUBADCS)+:5];
     return state;
   endfunction
 
