@@ -193,7 +193,7 @@ function automatic longint lms_tb_relative(elb_env env, int c);
 endfunction
 
 // One known mismatch: the coefficient that corrects it must move the right way
-task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0);
+task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0, int sub = -1);
   int k;
   int sign;
   int c;
@@ -211,6 +211,7 @@ task automatic lms_direction(elb_env env, int t, bit full_band = 1'b0);
     return;
   end
   k = (t == LOOP_OFFSET) ? $urandom_range(3) : $urandom_range(3, 1);
+  if (sub >= 0) k = sub;
   sign = $urandom_range(1) ? 1 : -1;
   env.conv.clear_mismatch();
   env.conv.noise_rms = 0.5;
@@ -916,6 +917,9 @@ task automatic lms_apb_restart(elb_env env);
   if ($value$plusargs("LOOP_TYPE=%d", t) && (t > (env.cfg.is_gos() ? 2 : 1)))
     env.fail($sformatf("lms: LOOP_TYPE=%0d is not a loop type of this variant", t));
   k = (t == LOOP_OFFSET) ? $urandom_range(3) : $urandom_range(3, 1);
+  // +SUB=<k> picks the sub-converter; every skew, s_0 included, has a loop state
+  if ($value$plusargs("SUB=%d", k) && (k > 3 || !elb_lms_model::decision_driven(t * SUBADCS + k)))
+    env.fail($sformatf("lms: SUB=%0d has no loop state in loop type %0d", k, t));
   c = t * SUBADCS + k;
   lms_tb_small_mismatch(env);
   lms_tb_setup(env);
@@ -980,6 +984,14 @@ task automatic lms_tb_aim_write(elb_env env, int t, int unsigned slot_offset, in
   on_target = landed == target;
 endtask
 
+// Centring direction the model registered at the last close of loop type t, or 2 when none
+function automatic int lms_tb_last_centring(elb_env env, int t);
+  for (int i = env.lms_model.centre_events.size() - 1; i >= 0; i--)
+    if (env.lms_model.centre_events[i].c == t * SUBADCS)
+      return int'($signed(env.lms_model.centre_events[i].gear_after));
+  return 2;
+endfunction
+
 // Common centring of the gain set (and of the skew set in GOS): outside the dead band all four
 // coefficients move by the common step, inside it none does, and a bridge write that lands on one
 // coefficient's centring slot wins while the other three move
@@ -1004,7 +1016,8 @@ task automatic lms_centring(elb_env env);
   lms_tb_write(env, REG_GAIN0 + 4, 32'(TB_LMS_GAIN_ONE + 4000));
   if (env.cfg.is_gos()) lms_tb_write(env, REG_SKEW0 + 4, 32'd3000);
 
-  // Outside the dead band: g_0 and s_0 move down by one step of the acquisition exponent
+  // Outside the dead band: g_0 moves down by one step of the acquisition exponent, and the skew
+  // set is centred downwards. s_0 also takes its own decision step, so its value is the model's.
   g0 = env.lms_model.coef_value(COEF_GAIN0);
   s0 = env.lms_model.coef_value(COEF_SKEW0);
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env) & 3'b110));
@@ -1018,9 +1031,12 @@ task automatic lms_centring(elb_env env);
                        g0));
   if (env.cfg.is_gos()) begin
     lms_tb_read(env, REG_SKEW0, value);
-    if (longint'($signed(value)) != s0 - (longint'(1) << (STEP_UNIT_SHIFT - 13)))
-      env.fail($sformatf("lms: s_0 reads %0d after one window outside the dead band, from %0d",
-                         $signed(value), s0));
+    if (longint'($signed(value)) != env.lms_model.coef_value(COEF_SKEW0))
+      env.fail($sformatf("lms: s_0 reads %0d after one window outside the dead band, model %0d",
+                         $signed(value), env.lms_model.coef_value(COEF_SKEW0)));
+    if (lms_tb_last_centring(env, LOOP_SKEW) != -1)
+      env.fail($sformatf("lms: skew centring direction %0d outside the dead band",
+                         lms_tb_last_centring(env, LOOP_SKEW)));
   end
   lms_tb_wait_windows(env, LOOP_GAIN, 2);
 
@@ -1037,8 +1053,12 @@ task automatic lms_centring(elb_env env);
   if (longint'(value) != g0) env.fail($sformatf("lms: g_0 moved inside the dead band: %0d to %0d", g0, value));
   if (env.cfg.is_gos() && env.lms_model.windows[LOOP_SKEW] > skew_windows) begin
     lms_tb_read(env, REG_SKEW0, value);
-    if (longint'($signed(value)) != s0)
-      env.fail($sformatf("lms: s_0 moved inside the dead band: %0d to %0d", s0, $signed(value)));
+    if (longint'($signed(value)) != env.lms_model.coef_value(COEF_SKEW0))
+      env.fail($sformatf("lms: s_0 reads %0d inside the dead band, model %0d", $signed(value),
+                         env.lms_model.coef_value(COEF_SKEW0)));
+    if (lms_tb_last_centring(env, LOOP_SKEW) != 0)
+      env.fail($sformatf("lms: skew centring direction %0d inside the dead band",
+                         lms_tb_last_centring(env, LOOP_SKEW)));
   end
 
   // Bridge writes aimed at a centring slot of the gain set: offsets off, so the sequence is
@@ -1214,15 +1234,18 @@ task automatic lms_runaway_locked(elb_env env);
   lms_tb_finish(env);
 endtask
 
-// Sparse clipping of lane 0 under the gate's rate: the clipped beat and, for skew, its
-// neighbours do not count, so s_3 stays still. The model checks every step; the test bounds the
-// net movement of s_3 against the other skews.
-task automatic lms_clip_lane0(elb_env env);
+// Sparse clipping of one lane under the gate's rate: the clipped beat and, for skew, its
+// neighbours do not count, so neither s_0 nor s_3 drifts. Lane 0 of a beat is the right
+// neighbour of s_3 in the beat before, lane 15 the left neighbour of s_0 in the beat after. The
+// model checks every step; the test bounds the net movement of s_0 and s_3 against the mean of
+// the other three skews.
+task automatic lms_clip_lane(elb_env env, int lane);
   longint unsigned first;
   longint unsigned beat;
+  longint start_s0;
   longint start_s3;
-  longint start_others;
-  longint moved;
+  longint moved_s0;
+  longint moved_s3;
   longint step;
   int unsigned clipped;
   int unsigned window_count;
@@ -1236,8 +1259,8 @@ task automatic lms_clip_lane0(elb_env env);
   lms_tb_setup(env);
   lms_tb_write(env, TB_REG_CENTRE_CFG, 32'hFFFF_FFFF);
 
-  // Lane 0 of every 30th to 50th beat at positive full scale with its over-range bit, built
-  // ahead of the port
+  // The lane of every 30th to 50th beat at full scale of a random sign with its over-range bit,
+  // built ahead of the port
   first = env.conv.next_beat() + 64;
   window_count = 40;
   clipped = 0;
@@ -1245,26 +1268,131 @@ task automatic lms_clip_lane0(elb_env env);
   while (beat < first + window_count * (VOTE_WINDOW + 40)) begin
     while (env.conv.beats.size() <= beat)
       env.conv.beats.push_back(env.conv.make_beat(env.conv.beats.size()));
-    env.conv.beats[beat].sample[0] = 12'h7FF;
-    env.conv.beats[beat].over_range[0] = 1'b1;
+    env.conv.beats[beat].sample[lane] = $urandom_range(1) ? 12'h7FF : 12'h800;
+    env.conv.beats[beat].over_range[lane] = 1'b1;
     clipped++;
     beat += 30 + $urandom_range(20);
   end
-  start_s3 = env.lms_model.coef_value(COEF_SKEW0 + 3);
-  start_others = (env.lms_model.coef_value(COEF_SKEW0 + 1) + env.lms_model.coef_value(COEF_SKEW0 + 2)) / 2;
+  start_s0 = lms_tb_relative(env, COEF_SKEW0);
+  start_s3 = lms_tb_relative(env, COEF_SKEW0 + 3);
   lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b100));
   lms_tb_wait_windows(env, LOOP_SKEW, window_count);
   step = longint'(1) << (STEP_UNIT_SHIFT - env.lms_model.acq_exponent(LOOP_SKEW));
-  moved = ((env.lms_model.coef_value(COEF_SKEW0 + 3) - start_s3) -
-           ((env.lms_model.coef_value(COEF_SKEW0 + 1) + env.lms_model.coef_value(COEF_SKEW0 + 2)) / 2 -
-            start_others)) / step;
-  $display("lms: %0d clipped beats, s_3 moved %0d steps against s_1 and s_2 in %0d windows, %0d skew beats skipped next to over-range, %0d gated",
-           clipped, moved, window_count, env.lms_model.beats_neighbour, env.lms_model.beats_gated);
+  moved_s0 = (lms_tb_relative(env, COEF_SKEW0) - start_s0) / step;
+  moved_s3 = (lms_tb_relative(env, COEF_SKEW0 + 3) - start_s3) / step;
+  $display("lms: %0d beats clipped on lane %0d, s_0 moved %0d and s_3 %0d steps against the other skews in %0d windows, %0d skew beats skipped next to over-range, %0d gated",
+           clipped, lane, moved_s0, moved_s3, window_count, env.lms_model.beats_neighbour,
+           env.lms_model.beats_gated);
   if (env.lms_model.beats_neighbour == 0)
     env.fail("lms: no skew beat was skipped next to an over-range beat; stimulus error");
-  if (moved > 16 || moved < -16)
-    env.fail($sformatf("lms: s_3 drifted %0d steps under sparse lane-0 clipping", moved));
+  if (moved_s0 > 16 || moved_s0 < -16)
+    env.fail($sformatf("lms: s_0 drifted %0d steps under sparse clipping of lane %0d", moved_s0, lane));
+  if (moved_s3 > 16 || moved_s3 < -16)
+    env.fail($sformatf("lms: s_3 drifted %0d steps under sparse clipping of lane %0d", moved_s3, lane));
   lms_tb_check_registers(env, "after the clipping");
+  lms_tb_finish(env);
+endtask
+
+// Boundary parts of s_0 and s_3 dropped for each reason the neighbour beat can be unclean while
+// the beat itself counts: the gate up (over-range bursts), the skew loop held (hold toggled in
+// mid-window) and the settling after every step sequence. With no skew mismatch, s_0 and s_3 do
+// not drift against the other skews, and the model checks every step.
+task automatic lms_skew0_boundary(elb_env env);
+  longint unsigned first;
+  longint start_s0;
+  longint start_s3;
+  longint moved_s0;
+  longint moved_s3;
+  longint step;
+  int unsigned rounds;
+  if (!env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  lms_tb_small_mismatch(env);
+  lms_tb_setup(env);
+  lms_tb_write(env, TB_REG_CENTRE_CFG, 32'hFFFF_FFFF);
+  start_s0 = lms_tb_relative(env, COEF_SKEW0);
+  start_s3 = lms_tb_relative(env, COEF_SKEW0 + 3);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b111));
+  rounds = 10;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    lms_tb_wait_windows(env, LOOP_SKEW, 1, 8000);
+    if (round % 2 == 0) begin
+      // A burst that raises the gate for its hold-off
+      first = env.conv.next_beat() + 40 + $urandom_range(100);
+      for (longint unsigned beat = first; beat < first + 4; beat++)
+        env.conv.force_over_range[beat] = 16'(1) << $urandom_range(LANES - 1);
+    end else begin
+      // The skew loop held for a stretch in mid-window, offset and gain running on
+      env.wait_adc(30 + $urandom_range(60));
+      lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b111, 3'b100));
+      env.wait_adc(20 + $urandom_range(80));
+      lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b111));
+    end
+  end
+  lms_tb_wait_windows(env, LOOP_SKEW, 2, 8000);
+  step = longint'(1) << (STEP_UNIT_SHIFT - env.lms_model.acq_exponent(LOOP_SKEW));
+  moved_s0 = (lms_tb_relative(env, COEF_SKEW0) - start_s0) / step;
+  moved_s3 = (lms_tb_relative(env, COEF_SKEW0 + 3) - start_s3) / step;
+  $display("lms: s_0 moved %0d and s_3 %0d steps against the other skews in %0d skew windows",
+           moved_s0, moved_s3, env.lms_model.windows[LOOP_SKEW]);
+  foreach (env.lms_model.part_drops[p]) begin
+    for (int cause = TB_LMS_UNCLEAN_HELD; cause <= TB_LMS_UNCLEAN_SETTLING; cause++) begin
+      if (cause == TB_LMS_UNCLEAN_OVER_RANGE) continue;
+      if (env.lms_model.part_drops[p][cause] == 0)
+        env.fail($sformatf("lms: no boundary part of s_%0d dropped for reason %0d; stimulus error",
+                           p == 0 ? 0 : 3, cause));
+    end
+  end
+  if (moved_s0 > 16 || moved_s0 < -16) env.fail($sformatf("lms: s_0 drifted %0d steps", moved_s0));
+  if (moved_s3 > 16 || moved_s3 < -16) env.fail($sformatf("lms: s_3 drifted %0d steps", moved_s3));
+  lms_tb_check_registers(env, "after the dropped boundary parts");
+  lms_tb_finish(env);
+endtask
+
+// s_0 pushed into its clamp runs away and is restored from its snapshot. A skew of 3% of Ts on
+// sub-converter 0 alone is past the 2% clamp, and with centring off s_0 steps down against the
+// other three until it sits at the bound.
+task automatic lms_runaway_skew0(elb_env env);
+  int c;
+  bit [31:0] alarm;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+  longint limit_beat;
+  if (!env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  c = COEF_SKEW0;
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  env.conv.skew_error[0] = 0.03;
+  env.conv.set_multitone(7, -6.0);
+  foreach (env.conv.tone_freq[i]) env.conv.tone_freq[i] = elb_conv_model::uniform(0.05, 0.2);
+  lms_tb_setup(env, 0);
+  lms_tb_write(env, TB_REG_CENTRE_CFG, 32'hFFFF_FFFF);
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(SKEW_MIN + 2000));
+  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * TB_WORD_SNAP0), 32'(SKEW_MIN + 1500));
+  lms_tb_write(env, REG_RUNAWAY_CFG, 32'd4);
+  lms_tb_write(env, REG_ALARM, 32'h1 << ALARM_RUNAWAY);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b100));
+
+  limit_beat = env.conv.next_beat() + 80 * VOTE_WINDOW;
+  while (!(env.lms_model.runaway_events.size() >= 2) && env.conv.next_beat() < limit_beat)
+    @(posedge env.adc_vif.clk);
+  foreach (env.lms_model.runaway_events[i])
+    $display("lms: runaway of coefficient %0d on edge %0d", env.lms_model.runaway_events[i].c,
+             env.lms_model.runaway_events[i].edge_number);
+  if (env.lms_model.runaway_events.size() < 2 || env.lms_model.runaway_events[0].c != c)
+    env.fail($sformatf("lms: %0d runaways in the model, the first of coefficient %0d; stimulus error",
+                       env.lms_model.runaway_events.size(),
+                       env.lms_model.runaway_events.size() != 0 ? env.lms_model.runaway_events[0].c : -1));
+  env.wait_adc(200);
+  lms_tb_read(env, REG_ALARM, alarm);
+  if (!alarm[ALARM_RUNAWAY]) env.fail($sformatf("lms: ALARM 0x%08h after a runaway of s_0", alarm));
+  lms_tb_read_loop(env, c, state_value, gear_value, "after the runaway of s_0");
+  lms_tb_check_registers(env, "after the runaways of s_0");
   lms_tb_finish(env);
 endtask
 
@@ -1399,7 +1527,7 @@ task automatic lms_skew_zero_sum(elb_env env);
   // The model latches the sign of each window sum at the close
   for (int unsigned window = 0; window < window_count; window++) begin
     lms_tb_wait_windows(env, LOOP_SKEW, 1);
-    for (int k = 1; k < SUBADCS; k++)
+    for (int k = 0; k < SUBADCS; k++)
       if (env.lms_model.seq_sign[COEF_SKEW0+k] != 0)
         env.fail($sformatf("lms: skew window %0d of s_%0d did not sum to zero; stimulus error",
                            window, k));
@@ -2249,7 +2377,11 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_centring": lms_centring(env);
     "lms_dwell_events": lms_dwell_events(env);
     "lms_runaway_locked": lms_runaway_locked(env);
-    "lms_clip_lane0": lms_clip_lane0(env);
+    "lms_clip_lane0": lms_clip_lane(env, 0);
+    "lms_clip_lane15": lms_clip_lane(env, LANES - 1);
+    "lms_skew0_boundary": lms_skew0_boundary(env);
+    "lms_runaway_skew0": lms_runaway_skew0(env);
+    "lms_dir_skew0_band": lms_direction(env, LOOP_SKEW, 1'b1, 0);
     "lms_skew_gate_edge": lms_skew_gate_edge(env);
     "lms_dwell_lowered": lms_dwell_lowered(env);
     "lms_dir_skew_band": lms_direction(env, LOOP_SKEW, 1'b1);

@@ -699,6 +699,12 @@ class elb_regs_test;
     longint unsigned mask;
     model.fields_of(check, fields);
     value = $urandom;
+    // ALPHA_CFG checks a term's shift only while the term is in use
+    if (check == CHECK_ALPHA_CFG) begin
+      for (int t = 0; t < 3; t++)
+        if (value[8*t+7]) value[8*t+:4] = 4'($urandom_range(12, 1));
+      return value;
+    end
     foreach (fields[f]) begin
       mask  = (longint'(1) << fields[f].width) - 1;
       field = longint'($urandom_range(int'(fields[f].high - fields[f].low))) + fields[f].low;
@@ -717,6 +723,14 @@ class elb_regs_test;
     elb_reg_field_t field;
     longint unsigned choice;
     value = legal_config(check);
+    if (check == CHECK_ALPHA_CFG) begin
+      int t;
+      int unsigned shifts[4] = '{0, 1, 12, 13};
+      t = $urandom_range(2);
+      value[8*t+7] = 1'b1;
+      value[8*t+:4] = 4'(shifts[$urandom_range(3)]);
+      return value;
+    end
     model.fields_of(check, fields);
     field = fields[$urandom_range(fields.size() - 1)];
     case ($urandom_range(3))
@@ -933,6 +947,23 @@ class elb_regs_test;
           info.check == CHECK_OFFSET || info.check == CHECK_SKEW)
         continue;
       model.fields_of(info.check, fields);
+      // Each alpha term in use with its shift at and past both ends, and each one not in use
+      // with the shifts that would be refused in use
+      if (info.check == CHECK_ALPHA_CFG) begin
+        for (int t = 0; t < 3; t++) begin
+          candidates = '{0, 1, 2, 11, 12, 13, 15};
+          for (int on = 0; on < 2; on++) begin
+            foreach (candidates[c]) begin
+              base = legal_config(info.check);
+              base[8*t+7] = 1'(on);
+              base[8*t+:4] = 4'(candidates[c]);
+              write_check(info.addr, base, 4'hF, $sformatf("%s term %0d on %0d shift %0d", info.name,
+                                                           t, on, candidates[c]));
+              read_check(info.addr);
+            end
+          end
+        end
+      end
       foreach (fields[f]) begin
         field_mask = (longint'(1) << fields[f].width) - 1;
         candidates = '{fields[f].low, fields[f].high, fields[f].low + 1, fields[f].high - 1};

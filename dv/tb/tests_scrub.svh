@@ -416,10 +416,10 @@ class scrub_test;
     elb_reg_info_t info;
     setup();
     words = '{WORD_LOOP_CTRL, WORD_LOOP_TRACK, WORD_LOCK_CFG, WORD_MON_CFG, WORD_MON_LEVEL,
-              WORD_MON_OVR, WORD_DWELL_CFG, WORD_CHANGE_CFG, WORD_CENTRE_CFG};
+              WORD_MON_OVR, WORD_DWELL_CFG, WORD_CHANGE_CFG, WORD_CENTRE_CFG, TB_WORD_ALPHA_CFG};
     values = '{lms_tb_ctrl(3'b000, lms_tb_all_types(env)), 32'h000F_0D0C, 32'h2000_0820,
                32'h0004_0905, 32'h0070_0012, 32'h8000_0004, 32'h1008_0402, 32'h0010_0100,
-               32'h0100_0100};
+               32'h0100_0100, 32'h00C4_8281};
     foreach (words[i]) begin
       void'(env.reg_model.lookup(APB_ADDR_W'(REG_CONV_BASE + 4 * words[i]), info));
       lms_tb_write(env, APB_ADDR_W'(REG_CONV_BASE + 4 * words[i]), values[i]);

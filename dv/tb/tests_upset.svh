@@ -590,6 +590,105 @@ task automatic upset_loop_words(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// Single upsets in one copy of each protected register of the third estimator design and of the
+// break mark: the ALPHA_CFG word (with the alpha term in use), every estimator register (s_0's
+// loop state among them, in GOS) and every register of the FIFO sides, where the break flag and
+// the tags sit, the latter while a stall refuses blocks. No step, no output sample and no break
+// mark changes.
+task automatic upset_skew_words(elb_env env);
+  int sites[$];
+  int word_sites[$];
+  string words[$];
+  int unsigned applied;
+  int unsigned done;
+  int unsigned copy;
+  bit [31:0] flip;
+  bit running;
+
+  env.conv.randomize_mismatch(0.01, 16.0, 0.004, 0.5);
+  lms_tb_setup(env);
+  env.sb.drops_forbidden = 1'b0;
+  lms_tb_short_ladder(env, 2, 4, 64, 40);
+  // alpha = 2^-1 + 2^-2 - 2^-4
+  lms_tb_write(env, TB_REG_ALPHA_CFG, 32'h00C4_8281);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(lms_tb_all_types(env)));
+  lms_tb_wait_windows(env, LOOP_OFFSET, 8, 40 * VOTE_WINDOW);
+
+  foreach (upset_paths[i])
+    if (upset_kinds[i] == UPSET_WORD &&
+        stream_tb_contains(upset_paths[i], $sformatf("gen_word[%0d]", TB_WORD_ALPHA_CFG)))
+      word_sites.push_back(i);
+  if (word_sites.size() != 1)
+    env.fail($sformatf("upset: %0d ALPHA_CFG words found in the store", word_sites.size()));
+  done = 0;
+  foreach (word_sites[i]) begin
+    for (int unsigned round = 0; round < 6; round++) begin
+      copy = $urandom_range(2);
+      flip = 32'h1 << ($urandom % upset_widths[word_sites[i]]);
+      applied = upset_done;
+      word_upset(word_sites[i], copy == 0 ? flip : 32'h0, copy == 1 ? flip : 32'h0,
+                 copy == 2 ? flip : 32'h0);
+      if (upset_done == applied)
+        env.fail($sformatf("upset: upset of %s not applied", upset_paths[word_sites[i]]));
+      done++;
+      env.wait_adc(300 + $urandom_range(200));
+    end
+  end
+
+  words.push_back("u_lms");
+  upset_find(UPSET_TMR, words, sites);
+  $display("upset: %0d estimator registers", sites.size());
+  if (sites.size() == 0) env.fail("upset: no protected register below u_lms");
+  for (int unsigned pass = 0; pass < 2; pass++) begin
+    sites.shuffle();
+    foreach (sites[i]) begin
+      applied = upset_done;
+      upset_inject(sites[i], $urandom_range(2), $urandom);
+      if (upset_done == applied)
+        env.fail($sformatf("upset: upset of %s not applied", upset_paths[sites[i]]));
+      done++;
+      env.wait_adc(3 + $urandom_range(12));
+    end
+  end
+
+  // The FIFO sides while tready stalls and blocks are refused, so the break flag is set
+  words.delete();
+  words.push_back("fifo");
+  upset_find(UPSET_TMR, words, sites);
+  $display("upset: %0d FIFO registers", sites.size());
+  if (sites.size() == 0) env.fail("upset: no protected register of the FIFO sides");
+  running = 1'b1;
+  fork
+    while (running) begin
+      stream_tb_ready(env, 0);
+      env.wait_sys(1200 + $urandom_range(600));
+      stream_tb_ready(env, 100);
+      env.wait_sys(1500 + $urandom_range(600));
+    end
+  join_none
+  for (int unsigned pass = 0; pass < 3; pass++) begin
+    sites.shuffle();
+    foreach (sites[i]) begin
+      applied = upset_done;
+      upset_inject(sites[i], $urandom_range(2), $urandom);
+      if (upset_done == applied)
+        env.fail($sformatf("upset: upset of %s not applied", upset_paths[sites[i]]));
+      done++;
+      env.wait_adc(5 + $urandom_range(20));
+    end
+  end
+  running = 1'b0;
+  env.wait_sys(2200);
+  stream_tb_ready(env, 100);
+  $display("upset: %0d upsets over %0d offset windows, %0d skew windows, %0d frames refused, %0d break marks",
+           done, env.lms_model.windows[LOOP_OFFSET], env.lms_model.windows[LOOP_SKEW],
+           env.frame_model.skipped_frames, env.sb.marks_expected);
+  if (env.frame_model.skipped_frames == 0) env.fail("upset: the stalls refused no block; stimulus error");
+  lms_tb_wait_windows(env, LOOP_OFFSET, 2);
+  lms_tb_check_registers(env, "after the upsets");
+  lms_tb_finish(env);
+endtask
+
 task automatic upset_run_test(string name, elb_env env, output bit known);
   string none[$];
   known = 1'b1;
@@ -599,6 +698,7 @@ task automatic upset_run_test(string name, elb_env env, output bit known);
     "upset_reset_sync": upset_sweep(env, UPSET_RESET_SYNC, none, 100000);
     "upset_sync_copies": upset_sync_copies(env);
     "upset_loop_words": upset_loop_words(env);
+    "upset_skew_words": upset_skew_words(env);
     default: known = 1'b0;
   endcase
 endtask
