@@ -45,15 +45,16 @@ Testbench
        each access
    * - stream monitor and scoreboard
      - ``elb_axis_monitor.svh``, ``elb_scoreboard.svh``
-     - ``axis_tready`` patterns, block collection, and the bit-exact
-       comparison
+     - ``axis_tready`` patterns, block collection, the bit-exact
+       comparison, and the break mark of every block
    * - loop model
      - ``elb_lms_model.svh``
      - the estimator rules edge by edge: decisions, windows, settling, step
        sequences, step values, clamps, runaways, snapshots and every
-       coefficient's loop state. It checks each estimator write at the store
-       probe as it happens and feeds the predicted coefficients to the
-       reference model, so output stays bit-exact with the loops running
+       coefficient's loop state, s_0 included. It checks each estimator write
+       at the store probe as it happens and feeds the predicted coefficients
+       to the reference model, so output stays bit-exact with the loops
+       running
    * - monitor model
      - ``elb_mon_model.svh``
      - the health monitor edge by edge, from the beats at the port and the
@@ -88,6 +89,24 @@ write over APB lands on an ``adc_clk`` edge that the testbench only knows to
 lie inside the access, and the scoreboard looks for the one switch beat inside that window for which all earlier beats match the old
 coefficients and all later ones the new set. No consistent switch beat is a
 failure.
+
+The scoreboard checks ``axis_tuser[1]`` on the first beat of every block in
+every test. A block must carry the mark exactly when its first beat is not the
+beat after the last beat of the block before it on the stream, when it is the
+first block of a newer converter epoch, or when a system reset came between
+the two blocks. This follows the specification's rule (the beat before the
+block was not written into the FIFO) from what the stream shows, without the
+write side's view. The monitor also refuses ``axis_tuser[1]`` without
+``axis_tuser[0]``. For example, with L = 8 and M = 2, a stall that refuses
+the blocks at beats 96 and 104 leaves the block at beat 112 marked, since the
+block before it on the stream started at beat 88.
+
+For the skew loop the loop model keeps, for the beat that entered last,
+whether it was clean for skew and why not, and decides the boundary part of
+s_0 from that and the boundary part of s_3 from the next beat as it will be
+sampled. The next beat settles when any loop type's window closes on the
+current edge. The model counts the dropped parts by part and reason, and the
+directed tests read those counts to show that each case occurred.
 
 Upsets are injected by a tap module bound into every ``elb_tmr_reg``, every
 ``elb_tmr_word`` and every reset synchronizer copy, which forces one bit of
@@ -147,6 +166,12 @@ without failing the target.
    * - 
      - ``stream_drop_count_reads``
      - ``DROP_COUNT`` read while it counts up to saturation
+   * - 
+     - ``stream_break_lock_drop``, ``stream_break_resets``
+     - the break mark on the first block after lock, after blocks refused by
+       a stall, after a moved pulse and relock, and after each reset (short
+       and long, in traffic), with at least 10 unmarked blocks after each
+       cause and bursty backpressure at the end (CR-3)
    * - resets
      - ``reset_adc_*``, ``reset_sys_*``
      - each reset alone, one cycle and long, in traffic and with
@@ -257,7 +282,8 @@ without failing the target.
      - ``lms_centring``
      - common centring outside and inside the dead band, a bridge write on a
        centring slot, and a set that would step past a bound (ER-4, RR-2,
-       RR-3)
+       RR-3). s_0 also takes decision steps, so the test checks the skew
+       set's centring direction and reads s_0 against the model
    * - 
      - ``lms_dwell_events``, ``lms_dwell_lowered``, ``lms_clear_over_hold``
      - a hold freezes the dwell, a disable and a reset clear it, a lowered
@@ -268,9 +294,33 @@ without failing the target.
      - a locked coefficient in mid-dwell runs away into its clamp and is
        restored
    * - 
-     - ``lms_clip_lane0``, ``lms_skew_gate_edge``
-     - sparse clipping of lane 0 leaves s_3 still, and the boundary term
-       next to a gated beat is dropped (ER-5)
+     - ``lms_clip_lane0``, ``lms_clip_lane15``, ``lms_skew_gate_edge``
+     - sparse clipping of lane 0 or lane 15 leaves s_0 and s_3 within 16
+       steps of the other skews over 40 windows, and the boundary part next
+       to a gated beat is dropped (ER-5, SR-4)
+   * - 
+     - ``lms_dir_skew0_band``
+     - a skew mismatch on sub-converter 0 alone, on one tone in each seventh
+       of 0.05 to 0.45 fs: s_0 moves at least 8 steps the right way against
+       the mean of the other skews
+   * - 
+     - ``lms_skew0_boundary``
+     - the boundary parts of s_0 and s_3 dropped for a gated, a held and a
+       settling neighbour, each at least once, with no skew mismatch: s_0
+       and s_3 stay within 16 steps of the other skews (SR-4)
+   * - 
+     - ``lms_runaway_skew0``
+     - a 3% skew on sub-converter 0 alone drives s_0 into its clamp, twice
+       runaway and restore from its snapshot, with the runaway alarm
+   * - 
+     - ``lms_apb_restart`` with ``+SUB=0``
+     - an APB write of s_0 in mid-dwell returns its loop state to reset
+   * - 
+     - ``upset_skew_words``
+     - single upsets of ``ALPHA_CFG`` with the alpha term in use, of every
+       estimator register (s_0's loop state among them) and of every FIFO
+       register while stalls refuse blocks, so that the break flag is set:
+       no step, no output sample and no break mark changes
    * - 
      - ``upset_loop_words``
      - single upsets in the loop words and in every estimator register while
@@ -372,6 +422,15 @@ the loop lock and the runaway event). ``make coverage`` reads their counts
 from the coverage data, and it fails when a cover point is never hit in
 either variant or when one named in the checker is missing from the data.
 The skew loop's points exist in GOS only.
+
+Two covergroups of the testbench add points that the tests also require by
+their own checks: ``break_cg`` in the scoreboard samples the cause of every
+expected break mark (first block, gap, converter reset, system reset), and
+``lms_part_drop_cg`` in the loop model samples every dropped boundary part by
+part (s_0 or s_3) and by the neighbour's reason (held, gated, settling). Their
+bins are met when ``stream_break_lock_drop``, ``stream_break_resets`` and
+``lms_skew0_boundary`` pass, because those tests fail on a cause that did not
+occur.
 
 .. list-table::
    :header-rows: 1
