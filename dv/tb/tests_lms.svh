@@ -2356,6 +2356,48 @@ task automatic lms_write_later_slot(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// The alpha term in use: random ALPHA_CFG values with one to three terms, each written in
+// mid-window, while gain and skew run on a gain mismatch of opposite signs on sub-converters 1
+// and 3, which the alpha term sees. The model checks every step.
+task automatic lms_skew_alpha(elb_env env);
+  bit [31:0] alpha;
+  int unsigned terms;
+  if (!env.cfg.is_gos()) begin
+    env.fail("lms: the skew loop exists only in GOS");
+    return;
+  end
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  env.conv.gain_error[1] = 0.01;
+  env.conv.gain_error[3] = -0.01;
+  env.conv.skew_error[$urandom_range(3)] = elb_conv_model::uniform(-0.005, 0.005);
+  lms_tb_setup(env);
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b110));
+  for (int unsigned round = 0; round < 6; round++) begin
+    alpha = '0;
+    terms = 0;
+    for (int t = 0; t < 3; t++) begin
+      if (t != 0 && $urandom_range(1)) continue;
+      alpha[8*t+7] = 1'b1;
+      alpha[8*t+6] = 1'($urandom_range(1));
+      alpha[8*t+:4] = 4'($urandom_range(12, 1));
+      terms++;
+    end
+    // Noise in the fields of terms not in use, which must change nothing
+    for (int t = 0; t < 3; t++)
+      if (!alpha[8*t+7]) begin
+        alpha[8*t+6] = 1'($urandom_range(1));
+        alpha[8*t+:4] = 4'($urandom);
+      end
+    env.wait_adc(40 + $urandom_range(150));
+    lms_tb_write(env, TB_REG_ALPHA_CFG, alpha);
+    $display("lms: ALPHA_CFG 0x%08h, %0d terms", alpha, terms);
+    lms_tb_wait_windows(env, LOOP_SKEW, 3);
+  end
+  lms_tb_check_registers(env, "after the alpha terms");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -2381,6 +2423,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_clip_lane15": lms_clip_lane(env, LANES - 1);
     "lms_skew0_boundary": lms_skew0_boundary(env);
     "lms_runaway_skew0": lms_runaway_skew0(env);
+    "lms_skew_alpha": lms_skew_alpha(env);
     "lms_dir_skew0_band": lms_direction(env, LOOP_SKEW, 1'b1, 0);
     "lms_skew_gate_edge": lms_skew_gate_edge(env);
     "lms_dwell_lowered": lms_dwell_lowered(env);
