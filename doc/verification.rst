@@ -309,6 +309,12 @@ without failing the target.
        settling neighbour, each at least once, with no skew mismatch: s_0
        and s_3 stay within 16 steps of the other skews (SR-4)
    * - 
+     - ``lms_skew_alpha``
+     - random ``ALPHA_CFG`` values with one to three terms in use (and noise
+       in the fields of terms not in use), each written in mid-window while
+       gain and skew run on opposite gain errors of sub-converters 1 and 3,
+       with every step checked against the model (SR-2)
+   * - 
      - ``lms_runaway_skew0``
      - a 3% skew on sub-converter 0 alone drives s_0 into its clamp, twice
        runaway and restore from its snapshot, with the runaway alarm
@@ -680,6 +686,14 @@ and ``make mutant-proofs`` proves the unit equal with and without the fault by
 eqy, outside CI because each proof takes minutes. A row whose unit eqy cannot
 partition in time names ``whole`` and its variants, and is proved in one piece
 per variant by Yosys's equivalence passes (M055).
+
+A third draw (``mutants.py draw --seed 2030 --count 10``) added M057 to M066
+over the files that the skew reference change and the break mark touched:
+the estimator's vote, step, centre and top files and both FIFO sides. The
+script draws from every line of the files it is given, so not every row sits
+on a changed line. The alpha term's row (M064) is killed by
+``lms_skew_alpha``, the only test that puts the term to use with every step
+checked.
 
 M031 changes the reset value of the aligner's agreement count, which shows in
 ``FRAME_STATUS`` for one cycle after reset. ``a_count_search`` in
