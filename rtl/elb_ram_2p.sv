@@ -1,23 +1,25 @@
-// FIFO array, 64 entries of 256 bits, written on one clock and read on the other
+// Two-port RAM, 64 words of WIDTH bits, written on one clock and read on the other
 //
-// Eight 64 x 32 two-port SRAM macros sit side by side. Port A only writes and port B only
-// reads, and the macro has no conflict handling, so the FIFO never reads an entry that is
+// WIDTH / 32 of the 64 x 32 two-port SRAM macros sit side by side. Port A only writes and port B
+// only reads, and the macro has no conflict handling, so the user never reads a word that is
 // being written. Read data appears one read clock after the read enable.
 module elb_ram_2p
   import elb_pkg::*;
-(
+#(
+    parameter int unsigned WIDTH = BEAT_W
+) (
     input  logic                   wr_clk,
     input  logic                   wr_en,
     input  logic [FIFO_ADDR_W-1:0] wr_addr,
-    input  logic [     BEAT_W-1:0] wr_data,
+    input  logic [      WIDTH-1:0] wr_data,
     input  logic                   rd_clk,
     input  logic                   rd_en,
     input  logic [FIFO_ADDR_W-1:0] rd_addr,
-    output logic [     BEAT_W-1:0] rd_data
+    output logic [      WIDTH-1:0] rd_data
 );
 
   localparam int unsigned MACRO_W = 32;
-  localparam int unsigned MACROS = BEAT_W / MACRO_W;
+  localparam int unsigned MACROS = WIDTH / MACRO_W;
 
   // Port A never reads, so its read data is left open
   /* verilator lint_off PINCONNECTEMPTY */
