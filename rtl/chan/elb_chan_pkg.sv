@@ -55,6 +55,26 @@ package elb_chan_pkg;
   // Latency from the acceptance of a group's last input beat to its first output beat
   localparam int unsigned LATENCY_LIMIT = 48;
 
+  // Corner-turn slots and the tag of a beat read from them
+  localparam int unsigned LOCAL_CHANNEL_W = $clog2(PORT_CHANNELS);
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+
+  typedef enum logic [2:0] {
+    SLOT_FREE     = 3'd0,
+    SLOT_WRITING  = 3'd1,
+    SLOT_FULL     = 3'd2,
+    SLOT_READING  = 3'd3,
+    SLOT_DRAINING = 3'd4
+  } slot_state_e;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [SLOT_INDEX_W-1:0]    slot;
+    logic                       first;
+    logic                       last;
+    logic [LOCAL_CHANNEL_W-1:0] channel;
+  } corner_beat_t;
+
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [DATA_W-1:0] data_t;
   typedef logic signed [SPLIT_W-1:0] split_t;

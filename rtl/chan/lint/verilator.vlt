@@ -1,0 +1,11 @@
+`verilator_config
+// Lint waivers of the channelizer for Verilator -Wall, each with its reason
+
+// The packages serve every unit, the testbench and the register header, so the top leaves some of
+// their constants unused. The table package also carries the twiddles of the trivial angles.
+lint_off -rule UNUSEDPARAM -file "*rtl/elb_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/chan/elb_chan_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/chan/elb_chan_table_pkg.sv"
+
+// APB4 protection attributes are accepted and ignored, as the specification states.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/elb_chan_regs.sv" -match "*apb_pprot*"
