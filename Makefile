@@ -26,18 +26,21 @@ comma := ,
 
 include tools/tools.mk
 include syn/synth.mk
+include syn/chan/synth.mk
 include dv/perf.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test coverage synth pnr drc gls equiv mutant mutant-equiv mutants mutant-proofs tools-check clean
+.PHONY: ci lint elab test coverage synth synth-chan pnr drc gls equiv mutant mutant-equiv mutants mutant-proofs tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
              $(BUILD)/lint/slang-tb.log
+LINT_LOGS += $(BUILD)/lint/verilator-chan.log $(BUILD)/lint/slang-chan.log
 
 lint: $(LINT_LOGS)
 	python3 sw/check_header.py
+	python3 sw/chan/check_header.py
 	@echo "lint passed: $(notdir $^)"
 
 $(BUILD)/lint/verilator-%.log: FORCE
@@ -50,12 +53,24 @@ $(BUILD)/lint/slang-%.log: FORCE
 	slang -f rtl/lint/slang.f -Werror -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) \
 	  --top elb_tiadc_$* > $@ 2>&1 || { cat $@; exit 1; }
 
+# The channelizer has its own file list and waivers (rtl/chan/lint/)
+$(BUILD)/lint/verilator-chan.log: FORCE
+	@mkdir -p $(@D)
+	verilator --lint-only -Wall rtl/chan/lint/verilator.vlt -f $(CHAN_FILELIST) $(MACRO_MODELS) \
+	  --top-module $(CHAN_TOP) > $@ 2>&1 || { cat $@; exit 1; }
+
+$(BUILD)/lint/slang-chan.log: FORCE
+	@mkdir -p $(@D)
+	slang -f rtl/chan/lint/slang.f -Werror -f $(CHAN_FILELIST) $(MACRO_MODELS) \
+	  --top $(CHAN_TOP) > $@ 2>&1 || { cat $@; exit 1; }
+
 $(BUILD)/lint/slang-tb.log: FORCE
 	@mkdir -p $(@D)
 	slang --timescale 1ns/1ps -f $(TB_FILES) --top $(TB_TOP) > $@ 2>&1 || { cat $@; exit 1; }
 
 # Elaboration by synthesis with the chip rules
 ELAB_LOGS := $(VARIANTS:%=$(BUILD)/elab/%.log)
+ELAB_LOGS += $(BUILD)/elab/chan.log
 
 elab: $(ELAB_LOGS)
 	@echo "elab passed: $(notdir $^)"
@@ -63,6 +78,11 @@ elab: $(ELAB_LOGS)
 $(BUILD)/elab/%.log: FORCE
 	@mkdir -p $(@D)
 	$(ELAB_RUN) --top elb_tiadc_$* -f rtl/elb_tiadc_$*.f > $@ 2>&1 || { cat $@; exit 1; }
+	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
+
+$(BUILD)/elab/chan.log: FORCE
+	@mkdir -p $(@D)
+	$(ELAB_RUN) --top $(CHAN_TOP) -f $(CHAN_FILELIST) > $@ 2>&1 || { cat $@; exit 1; }
 	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
 
 # Tests: the simulator runs the top-level lists, and Verilator runs them
@@ -163,6 +183,39 @@ $(BUILD)/synth/%/corners.txt: $(BUILD)/synth/%/tmr.txt syn/hold_corners.tcl tool
 	$(TIMING_VARIANT) TIMING_SLOW_LIBS="$(TIMING_SLOW_LIBS)" TIMING_FAST_LIBS="$(TIMING_FAST_LIBS)" \
 	  $(HOLD_CORNERS_RUN) > $(@D)/hold.log 2>&1 || { tail -20 $(@D)/hold.log; exit 1; }
 	@test $$(grep -c ' worst slack ' $@.tmp) = 8 || { echo "$@: expected 8 slack lines"; cat $@.tmp; exit 1; }
+	mv $@.tmp $@
+
+# Synthesis of the channelizer (make synth-chan), with the settings of make synth and its own top,
+# file list, constraints and clock, then the same TMR count and timing at both corners
+CHAN_SYN_INPUTS := $(wildcard rtl/*.sv rtl/chan/*.sv rtl/chan/*.f) $(CHAN_SDC) syn/synth.mk syn/chan/synth.mk \
+  syn/tmr_count.py tools/synth.tcl tools/tools.mk
+CHAN_SYN_DIR := $(BUILD)/synth/chan
+
+synth-chan: $(CHAN_SYN_DIR)/tmr.txt $(CHAN_SYN_DIR)/corners.txt
+	@cat $(CHAN_SYN_DIR)/tmr.txt $(CHAN_SYN_DIR)/report.txt $(CHAN_SYN_DIR)/corners.txt
+
+$(CHAN_SYN_DIR)/tmr.txt: $(CHAN_SYN_INPUTS)
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@rm -f $@ && mkdir -p $(@D)
+	SYN_TOP=$(CHAN_TOP) SYN_FILELIST=$(CHAN_FILELIST) SYN_OUT=$(@D) \
+	  SYN_LIBS="$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)" SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" \
+	  SYN_SDC=$(CHAN_SDC) SYN_CLOCKS="$(CHAN_CLOCKS)" SYN_RESETS="$(CHAN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
+	  SYN_KEEP_NETS= SYN_STAGES= $(SYN_RUN) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	python3 syn/tmr_count.py $(@D)/$(CHAN_TOP).v --top $(CHAN_TOP) > $@.tmp
+	mv $@.tmp $@
+
+CHAN_TIMING = TIMING_TOP=$(CHAN_TOP) TIMING_NETLIST=$(@D)/$(CHAN_TOP).v TIMING_SDC=$(CHAN_SDC) \
+  SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" SYN_CLOCKS="$(CHAN_CLOCKS)" TIMING_REPORT=$@.tmp
+
+$(CHAN_SYN_DIR)/corners.txt: $(CHAN_SYN_DIR)/tmr.txt syn/hold_corners.tcl tools/setup_corner.tcl
+	@rm -f $@ $@.tmp
+	$(CHAN_TIMING) TIMING_CORNER=slow TIMING_LIBS="$(TIMING_SLOW_LIBS)" $(SETUP_CORNER_RUN) \
+	  > $(@D)/setup_slow.log 2>&1 || { tail -20 $(@D)/setup_slow.log; exit 1; }
+	$(CHAN_TIMING) TIMING_CORNER=fast TIMING_LIBS="$(TIMING_FAST_LIBS)" $(SETUP_CORNER_RUN) \
+	  > $(@D)/setup_fast.log 2>&1 || { tail -20 $(@D)/setup_fast.log; exit 1; }
+	$(CHAN_TIMING) TIMING_SLOW_LIBS="$(TIMING_SLOW_LIBS)" TIMING_FAST_LIBS="$(TIMING_FAST_LIBS)" \
+	  $(HOLD_CORNERS_RUN) > $(@D)/hold.log 2>&1 || { tail -20 $(@D)/hold.log; exit 1; }
+	@test $$(grep -c ' worst slack ' $@.tmp) = 4 || { echo "$@: expected 4 slack lines"; cat $@.tmp; exit 1; }
 	mv $@.tmp $@
 
 # Layout of each variant by the router under the OpenROAD flow (syn/pnr/), then its checks: every
