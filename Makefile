@@ -28,6 +28,7 @@ include tools/tools.mk
 include syn/synth.mk
 include syn/chan/synth.mk
 include dv/perf.mk
+include dv/chan/float.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
