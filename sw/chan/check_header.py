@@ -1,103 +1,137 @@
 #!/usr/bin/env python3
-"""Checks sw/chan/elb_chan_regs.h against the register map, fields and reset values of
-rtl/chan/elb_chan_pkg.sv."""
-import math
+"""Checks sw/chan/elb_chan_regs.h against the register map of doc/chan/interface.rst and the
+register addresses of rtl/chan/elb_chan_pkg.sv, or the three files given as arguments."""
 import re
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-PACKAGE = ROOT / "rtl" / "chan" / "elb_chan_pkg.sv"
-HEADER = ROOT / "sw" / "chan" / "elb_chan_regs.h"
 sys.path.insert(0, str(ROOT / "sw"))
 from check_header import Evaluator, parse_header  # noqa: E402
 
-PARAM_RE = re.compile(r"localparam\s+(?:int\s+unsigned|logic\s*(?:\[[^\]]*\])?)\s+(\w+)\s*=\s*([^;]+);")
-LITERAL_RE = re.compile(r"\b\d*'([hdb])([0-9A-Fa-f_]+)")
 COUNTERS = ("ALIGN_ERRORS", "BREAKS", "DROPS0", "DROPS1", "SATURATIONS", "UPSETS")
-ALARMS = ("ALIGN", "OVERFLOW0", "OVERFLOW1", "SATURATION")
+CONSTANTS = {"ELB_CHAN_CHANNELS": 32, "ELB_CHAN_PORT_CHANNELS": 16, "ELB_CHAN_GAIN_ONE": 0x1000}
+PACKAGE_RE = re.compile(r"localparam\s+logic\s*\[[^\]]*\]\s+REG_(\w+)\s*=\s*\d+'h([0-9A-Fa-f_]+)\s*;")
+NAME_RE = re.compile(r"``([A-Z][A-Z0-9_]*)(\[c\])?``$")
+BITS_RE = re.compile(r"(\d+)(?::(\d+))?$")
 
 
-def package_values(text):
-    """Integer value of every localparam that is a number or an expression of numbers."""
-    values = {}
-    for name, expression in PARAM_RE.findall(text):
-        expression = LITERAL_RE.sub(
-            lambda m: str(int(m.group(2).replace("_", ""), {"h": 16, "d": 10, "b": 2}[m.group(1)])),
-            expression)
-        expression = expression.replace("$clog2", "clog2")
-        try:
-            values[name] = eval(expression, {"clog2": lambda v: math.ceil(math.log2(v))}, dict(values))
-        except (NameError, SyntaxError, TypeError):
-            continue
-    return values
+class SpecError(Exception):
+    pass
 
 
-def expected_macros(p):
-    def field(register, name, low, width):
-        return {f"ELB_CHAN_{register}_{name}_SHIFT": low,
-                f"ELB_CHAN_{register}_{name}_MASK": ((1 << width) - 1) << low}
+def list_tables(lines, heading):
+    """Rows of every list-table in the section under a heading, header row first."""
+    start = [i for i, line in enumerate(lines) if line.strip() == heading
+             and i + 1 < len(lines) and re.match(r"-{3,}$", lines[i + 1].strip())]
+    if len(start) != 1:
+        raise SpecError(f"section '{heading}' found {len(start)} times")
+    tables, rows = [], None
+    for line in lines[start[0] + 2:]:
+        if re.match(r"-{3,}$", line.strip()) and rows is None and tables:
+            break
+        if line.startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
+        elif rows is not None and line.startswith("   * - "):
+            rows.append([line[7:].strip()])
+        elif rows is not None and line.startswith("     - "):
+            rows[-1].append(line[7:].strip())
+        elif rows is not None and line.startswith("       ") and line.strip():
+            rows[-1][-1] += " " + line.strip()
+        elif rows is not None and line.strip() and not line.startswith(" "):
+            rows = None
+            if len(tables) == 2:
+                break
+    return tables
 
-    expected = {"ELB_CHAN_CHANNELS": p["CHANNELS"], "ELB_CHAN_PORT_CHANNELS": p["PORT_CHANNELS"],
-                "ELB_CHAN_ID_RESET": p["ID_VALUE"], "ELB_CHAN_VERSION_RESET": p["VERSION_VALUE"],
-                "ELB_CHAN_CONTROL_RESET": 1 << p["CONTROL_ENABLE"],
-                "ELB_CHAN_BLOCK_LEN_RESET": p["BLOCK_LEN_RESET"],
-                "ELB_CHAN_CHAN_MASK_RESET": (1 << p["CHANNELS"]) - 1,
-                "ELB_CHAN_ALARM_RESET": 0, "ELB_CHAN_ALARM_MASK_RESET": (1 << p["ALARM_W"]) - 1,
-                "ELB_CHAN_COUNT_RESET": 0, "ELB_CHAN_GAIN_RESET": p["GAIN_ONE"],
-                "ELB_CHAN_GAIN_FRAC_BITS": p["GAIN_FRAC"]}
-    for name, value in p.items():
-        if name.startswith("REG_") and name != "REG_GAIN_BASE":
-            expected[f"ELB_CHAN_{name[4:]}"] = value
-    expected.update(field("CONTROL", "ENABLE", p["CONTROL_ENABLE"], 1))
-    expected.update(field("CONTROL", "REALIGN", p["CONTROL_REALIGN"], 1))
-    expected.update(field("BLOCK_LEN", "LENGTH", 0, p["BLOCK_LEN_W"]))
-    expected.update(field("CHAN_MASK", "ENABLE", 0, p["CHANNELS"]))
-    expected.update(field("STATUS", "ENABLED", p["STATUS_ENABLED"], 1))
-    expected.update(field("STATUS", "ALIGNED", p["STATUS_ALIGNED"], 1))
-    expected.update(field("STATUS", "HISTORY_FULL", p["STATUS_HISTORY_FULL"], 1))
-    expected.update(field("STATUS", "SLOTS0", p["STATUS_SLOTS0_LSB"], p["SLOT_COUNT_W"]))
-    expected.update(field("STATUS", "SLOTS1", p["STATUS_SLOTS1_LSB"], p["SLOT_COUNT_W"]))
-    expected.update(field("STATUS", "ALARM", p["STATUS_ALARM_LSB"], p["ALARM_W"]))
-    for alarm in ALARMS:
-        expected.update(field("ALARM", alarm, p[f"ALARM_{alarm}"], 1))
-        expected.update(field("ALARM_MASK", alarm, p[f"ALARM_{alarm}"], 1))
-    expected.update(field("COUNT", "VALUE", 0, p["COUNT_W"]))
-    expected.update(field("GAIN", "VALUE", 0, p["GAIN_W"]))
-    return expected
+
+def parse_spec(text):
+    tables = list_tables(text.splitlines(), "Register map")
+    if len(tables) < 2:
+        raise SpecError("the register map needs a register table and a field table")
+    registers, fields = tables[0], tables[1]
+    if registers[0][:4] != ["Address", "Name", "Access", "Reset"]:
+        raise SpecError(f"register table: unexpected header {registers[0]}")
+    if fields[0][:3] != ["Register", "Bits", "Field"]:
+        raise SpecError(f"field table: unexpected header {fields[0]}")
+    spec = {}
+    for row in registers[1:]:
+        name = NAME_RE.match(row[1])
+        address = re.match(r"0x([0-9A-Fa-f]+)( \+ 4c)?$", row[0])
+        if not name or not address or bool(name.group(2)) != bool(address.group(2)):
+            raise SpecError(f"register row {row[:2]}: cannot parse")
+        spec[name.group(1)] = {"address": int(address.group(1), 16), "indexed": bool(name.group(2)),
+                               "reset": int(row[3], 0), "fields": {}}
+    for row in fields[1:]:
+        bits = BITS_RE.match(row[1])
+        field = NAME_RE.match(row[2])
+        if not bits or not field:
+            raise SpecError(f"field row {row[:3]}: cannot parse")
+        high = int(bits.group(1))
+        low = int(bits.group(2)) if bits.group(2) else high
+        owners = COUNTERS if row[0] == "counters" else [NAME_RE.match(row[0]).group(1)] \
+            if NAME_RE.match(row[0]) else []
+        for owner in owners:
+            if owner not in spec:
+                raise SpecError(f"field row {row[:3]}: no register {owner}")
+            spec[owner]["fields"][field.group(1)] = (low, high - low + 1)
+        if not owners:
+            raise SpecError(f"field row {row[:3]}: cannot parse the register")
+    return spec
 
 
 def main():
-    p = package_values(PACKAGE.read_text())
-    macros = parse_header(HEADER.read_text())
+    spec_path, header_path, package_path = (
+        [Path(arg) for arg in sys.argv[1:4]] if len(sys.argv) == 4 else
+        [ROOT / "doc" / "chan" / "interface.rst", ROOT / "sw" / "chan" / "elb_chan_regs.h",
+         ROOT / "rtl" / "chan" / "elb_chan_pkg.sv"])
+    try:
+        spec = parse_spec(spec_path.read_text())
+        macros = parse_header(header_path.read_text())
+        package = {name: int(value.replace("_", ""), 16)
+                   for name, value in PACKAGE_RE.findall(package_path.read_text())}
+    except (OSError, SpecError) as error:
+        print(f"check_header: {error}", file=sys.stderr)
+        return 1
     evaluator = Evaluator(macros)
     errors = []
-    try:
-        expected = expected_macros(p)
-    except KeyError as error:
-        print(f"check_header: {PACKAGE.name} has no constant {error}", file=sys.stderr)
-        return 1
+    expected = dict(CONSTANTS)
+    for name, register in spec.items():
+        expected[f"ELB_CHAN_{name}_RESET"] = register["reset"]
+        for field, (low, width) in register["fields"].items():
+            expected[f"ELB_CHAN_{name}_{field}_SHIFT"] = low
+            expected[f"ELB_CHAN_{name}_{field}_MASK"] = ((1 << width) - 1) << low
+        macro = f"ELB_CHAN_{name}"
+        package_name = f"{name}_BASE" if register["indexed"] else name
+        if package.get(package_name) != register["address"]:
+            errors.append(f"REG_{package_name}: package {package.get(package_name)}, "
+                          f"spec {register['address']:#05x}")
+        if macro not in macros:
+            errors.append(f"{macro}: missing from the header")
+            continue
+        if register["indexed"] != bool(macros[macro][0]):
+            errors.append(f"{macro}: indexed in one of spec and header only")
+            continue
+        base = evaluator.value(macro, 0)
+        stride = evaluator.value(macro, 1) - base if register["indexed"] else 4
+        if (base, stride) != (register["address"], 4):
+            errors.append(f"{macro}: offset {base:#05x}, spec {register['address']:#05x}")
     for macro, want in expected.items():
         if macro not in macros:
             errors.append(f"{macro}: missing from the header")
         elif evaluator.value(macro) & 0xFFFFFFFF != want:
-            errors.append(f"{macro}: header {evaluator.value(macro):#x}, package {want:#x}")
-    if "ELB_CHAN_GAIN" not in macros:
-        errors.append("ELB_CHAN_GAIN: missing from the header")
-    else:
-        base = evaluator.value("ELB_CHAN_GAIN", 0)
-        last = evaluator.value("ELB_CHAN_GAIN", p["CHANNELS"] - 1)
-        if base != p["REG_GAIN_BASE"] or last - base != 4 * (p["CHANNELS"] - 1):
-            errors.append(f"ELB_CHAN_GAIN: offset {base:#05x}, package {p['REG_GAIN_BASE']:#05x}")
+            errors.append(f"{macro}: header {evaluator.value(macro):#x}, spec {want:#x}")
     for macro in macros:
-        if macro not in expected and macro not in ("ELB_CHAN_GAIN", "ELB_CHAN_FIELD"):
-            errors.append(f"{macro}: not a register, field or constant of the package")
+        if macro not in expected and macro[len("ELB_CHAN_"):] not in spec and macro != "ELB_CHAN_FIELD":
+            errors.append(f"{macro}: not a register, field or constant of the spec")
     for error in errors:
         print(f"check_header: {error}", file=sys.stderr)
     if errors:
         print(f"check_header: {len(errors)} differences", file=sys.stderr)
         return 1
-    print(f"check_header: {len(expected) + 1} channelizer macros agree with the package")
+    fields = sum(len(register["fields"]) for register in spec.values())
+    print(f"check_header: {len(spec)} channelizer registers and {fields} fields agree")
     return 0
 
 
