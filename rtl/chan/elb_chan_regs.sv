@@ -4,7 +4,8 @@
 // written bytes with the value a read would return and check the merged value against the
 // register's fields, so an error leaves every register as it was. The configuration, alarms,
 // mask and counters are triplicated, and the cycles in which any triplicated register of the
-// block has a disagreeing copy are counted one cycle later in UPSETS.
+// block has a disagreeing copy are counted one cycle later in UPSETS. Events from the units are
+// registered once before they set alarms and count.
 module elb_chan_regs
   import elb_chan_pkg::*;
 #(
@@ -41,10 +42,18 @@ module elb_chan_regs
   localparam int unsigned GAIN_INDEX_W = $clog2(CHANNELS);
   localparam int unsigned STATUS_W = 32;
   localparam int unsigned COUNTERS = 6;
+  localparam int unsigned HIGH_W = COUNT_W - SATURATION_COUNT_W;
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [APB_DATA_W-1:0] word_t;
   typedef logic [COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    logic                          align_error;
+    logic                          break_seen;
+    logic [PORTS-1:0]              drop;
+    logic [SATURATION_COUNT_W-1:0] saturations;
+  } event_t;
 
   typedef enum logic [2:0] {
     COUNT_ALIGN_ERRORS = 3'd0,
@@ -59,11 +68,30 @@ module elb_chan_regs
     return word_addr_t'(byte_addr >> 2);
   endfunction
 
-  // Counters stop at all ones
-  function automatic count_t count_add(input count_t count, input count_t increment);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, count} + {1'b0, increment};
-    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  // Counters stop at all ones. The low bits take the increment in a short adder, and the carry
+  // reaches the high bits through a prefix tree of ANDs, because a plain 32-bit add came out of
+  // synthesis as a carry chain that missed the clock at the slow corner.
+  function automatic count_t count_add(input count_t count,
+                                       input logic [SATURATION_COUNT_W-1:0] increment);
+    logic [SATURATION_COUNT_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] ones;
+    logic [HIGH_W-1:0] carry;
+    low  = {1'b0, count[SATURATION_COUNT_W-1:0]} + {1'b0, increment};
+    high = count[COUNT_W-1:SATURATION_COUNT_W];
+    ones = high;
+    for (int level = 0; (1 << level) < HIGH_W; level++) begin
+      for (int bit_index = 0; bit_index < HIGH_W; bit_index++) begin
+        if (bit_index[level]) begin
+          ones[bit_index] = ones[bit_index] & ones[((bit_index>>level)<<level)-1];
+        end
+      end
+    end
+    carry = {ones[HIGH_W-2:0], 1'b1} & {HIGH_W{low[SATURATION_COUNT_W]}};
+    if (low[SATURATION_COUNT_W] && ones[HIGH_W-1]) begin
+      return '1;
+    end
+    return {high ^ carry, low[SATURATION_COUNT_W-1:0]};
   endfunction
 
   // Field masks of the writable registers
@@ -88,52 +116,55 @@ module elb_chan_regs
   localparam word_addr_t WORD_UPSETS = word_of(REG_UPSETS);
   localparam word_addr_t WORD_GAIN_BASE = word_of(REG_GAIN_BASE);
 
-  logic                                      run;
-  logic                                      access;
-  word_addr_t                                word_addr;
-  logic                                      gain_hit;
-  logic       [GAIN_INDEX_W-1:0]             gain_index;
-  logic                                      mapped;
-  logic                                      read_only;
-  logic                                      counter_hit;
-  word_t                                     field_mask;
-  word_t                                     read_value;
-  word_t                                     byte_mask;
-  word_t                                     merged;
-  logic                                      write_error;
-  logic                                      access_error;
-  logic                                      write_ok;
-  logic                                      control_write;
-  logic                                      block_len_write;
-  logic                                      mask_write;
-  logic                                      alarm_write;
-  logic                                      alarm_mask_write;
-  logic       [    CHANNELS-1:0]             gain_write;
-  logic       [    COUNTERS-1:0]             counter_clear;
-  logic                                      enable_q;
-  logic       [ BLOCK_LEN_W-1:0]             block_len_q;
-  logic       [    CHANNELS-1:0]             mask_q;
-  logic       [    CHANNELS-1:0][GAIN_W-1:0] gain_q;
-  logic       [     ALARM_W-1:0]             alarm_set;
-  logic       [     ALARM_W-1:0]             alarm_clear;
-  logic       [     ALARM_W-1:0]             alarm_q;
-  logic       [     ALARM_W-1:0]             alarm_mask_q;
-  count_t     [    COUNTERS-1:0]             counter_increment;
-  count_t     [    COUNTERS-1:0]             counter_q;
-  logic                                      upset_seen_q;
-  logic       [    STATUS_W-1:0]             status_d;
-  logic       [    STATUS_W-1:0]             status_q;
-  logic                                      enable_disagree;
-  logic                                      realign_disagree;
-  logic                                      block_len_disagree;
-  logic                                      mask_disagree;
-  logic       [    CHANNELS-1:0]             gain_disagree;
-  logic                                      alarm_disagree;
-  logic                                      alarm_mask_disagree;
-  logic                                      alarm_irq_disagree;
-  logic       [    COUNTERS-1:0]             counter_disagree;
-  logic                                      upset_seen_disagree;
-  logic                                      regs_disagree;
+  logic                                                  run;
+  logic                                                  access;
+  word_addr_t                                            word_addr;
+  logic                                                  gain_hit;
+  logic       [GAIN_INDEX_W-1:0]                         gain_index;
+  logic                                                  mapped;
+  logic                                                  read_only;
+  logic                                                  counter_hit;
+  word_t                                                 field_mask;
+  word_t                                                 read_value;
+  word_t                                                 byte_mask;
+  word_t                                                 merged;
+  logic                                                  write_error;
+  logic                                                  access_error;
+  logic                                                  write_ok;
+  logic                                                  control_write;
+  logic                                                  block_len_write;
+  logic                                                  mask_write;
+  logic                                                  alarm_write;
+  logic                                                  alarm_mask_write;
+  logic       [    CHANNELS-1:0]                         gain_write;
+  logic       [    COUNTERS-1:0]                         counter_clear;
+  logic                                                  enable_q;
+  logic       [ BLOCK_LEN_W-1:0]                         block_len_q;
+  logic       [    CHANNELS-1:0]                         mask_q;
+  logic       [    CHANNELS-1:0][            GAIN_W-1:0] gain_q;
+  logic       [     ALARM_W-1:0]                         alarm_set;
+  logic       [     ALARM_W-1:0]                         alarm_clear;
+  logic       [     ALARM_W-1:0]                         alarm_q;
+  logic       [     ALARM_W-1:0]                         alarm_mask_q;
+  event_t                                                event_d;
+  event_t                                                event_q;
+  logic                                                  event_disagree;
+  logic       [    COUNTERS-1:0][SATURATION_COUNT_W-1:0] counter_increment;
+  count_t     [    COUNTERS-1:0]                         counter_q;
+  logic                                                  upset_seen_q;
+  logic       [    STATUS_W-1:0]                         status_d;
+  logic       [    STATUS_W-1:0]                         status_q;
+  logic                                                  enable_disagree;
+  logic                                                  realign_disagree;
+  logic                                                  block_len_disagree;
+  logic                                                  mask_disagree;
+  logic       [    CHANNELS-1:0]                         gain_disagree;
+  logic                                                  alarm_disagree;
+  logic                                                  alarm_mask_disagree;
+  logic                                                  alarm_irq_disagree;
+  logic       [    COUNTERS-1:0]                         counter_disagree;
+  logic                                                  upset_seen_disagree;
+  logic                                                  regs_disagree;
 
   // No transfer completes while any reset copy holds
   assign run = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
@@ -319,18 +350,40 @@ module elb_chan_regs
     );
   end
 
-  assign regs_config.enable    = enable_q;
+  assign regs_config.enable = enable_q;
   assign regs_config.block_len = block_len_q;
-  assign regs_config.mask      = mask_q;
-  assign regs_config.gain      = gain_q;
+  assign regs_config.mask = mask_q;
+  assign regs_config.gain = gain_q;
+
+  // Events
+  // The units' events are registered before they set alarms and count, so that their decisions
+  // and the counters' adders sit in different cycles.
+  assign event_d = '{
+          align_error: ingress_regs_align_error,
+          break_seen: ingress_regs_break,
+          drop: corner_regs_drop,
+          saturations: post_regs_saturations
+      };
+
+  elb_tmr_reg_mon #(
+      .WIDTH      ($bits(event_t)),
+      .RESET_VALUE('0)
+  ) u_event (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (event_d),
+      .q       (event_q),
+      .disagree(event_disagree)
+  );
 
   // Sticky alarms
   always_comb begin
     alarm_set                   = '0;
-    alarm_set[ALARM_ALIGN]      = ingress_regs_align_error;
-    alarm_set[ALARM_OVERFLOW0]  = corner_regs_drop[0];
-    alarm_set[ALARM_OVERFLOW1]  = corner_regs_drop[1];
-    alarm_set[ALARM_SATURATION] = post_regs_saturations != '0;
+    alarm_set[ALARM_ALIGN]      = event_q.align_error;
+    alarm_set[ALARM_OVERFLOW0]  = event_q.drop[0];
+    alarm_set[ALARM_OVERFLOW1]  = event_q.drop[1];
+    alarm_set[ALARM_SATURATION] = event_q.saturations != '0;
   end
 
   assign alarm_clear = alarm_write ? merged[ALARM_W-1:0] & byte_mask[ALARM_W-1:0] : '0;
@@ -378,7 +431,7 @@ module elb_chan_regs
   assign regs_disagree = enable_disagree || realign_disagree || block_len_disagree
                       || mask_disagree || (gain_disagree != '0) || alarm_disagree
                       || alarm_mask_disagree || alarm_irq_disagree || (counter_disagree != '0)
-                      || upset_seen_disagree;
+                      || upset_seen_disagree || event_disagree;
 
   elb_tmr_reg_mon #(
       .WIDTH      (1),
@@ -394,12 +447,12 @@ module elb_chan_regs
 
   always_comb begin
     counter_increment                     = '0;
-    counter_increment[COUNT_ALIGN_ERRORS] = count_t'(ingress_regs_align_error);
-    counter_increment[COUNT_BREAKS]       = count_t'(ingress_regs_break);
-    counter_increment[COUNT_DROPS0]       = count_t'(corner_regs_drop[0]);
-    counter_increment[COUNT_DROPS1]       = count_t'(corner_regs_drop[1]);
-    counter_increment[COUNT_SATURATIONS]  = count_t'(post_regs_saturations);
-    counter_increment[COUNT_UPSETS]       = count_t'(upset_seen_q);
+    counter_increment[COUNT_ALIGN_ERRORS] = SATURATION_COUNT_W'(event_q.align_error);
+    counter_increment[COUNT_BREAKS]       = SATURATION_COUNT_W'(event_q.break_seen);
+    counter_increment[COUNT_DROPS0]       = SATURATION_COUNT_W'(event_q.drop[0]);
+    counter_increment[COUNT_DROPS1]       = SATURATION_COUNT_W'(event_q.drop[1]);
+    counter_increment[COUNT_SATURATIONS]  = event_q.saturations;
+    counter_increment[COUNT_UPSETS]       = SATURATION_COUNT_W'(upset_seen_q);
   end
 
   // A clear wins over a count in the same cycle
