@@ -64,7 +64,7 @@ module elb_chan
   cdata_t       [  POINTS_PER_CYCLE-1:0]                       fft_post_bins;
   frame_tag_t                                                  fft_post_tag;
   logic                                                        fft_disagree;
-  logic         [             PORTS-1:0]                       post_corner_valid;
+  logic                                                        post_corner_valid;
   set_tag_t     [             PORTS-1:0]                       post_corner_tag;
   out_sample_t  [             PORTS-1:0][    SET_CHANNELS-1:0] post_corner_data;
   logic         [SATURATION_COUNT_W-1:0]                       post_regs_saturations;
@@ -151,8 +151,8 @@ module elb_chan
       .regs_post_mask       (regs_config.mask),
       .regs_post_gain       (regs_config.gain),
       .post_corner_valid    (post_corner_valid),
+      .post_corner_samples  (post_corner_data),
       .post_corner_tag      (post_corner_tag),
-      .post_corner_data     (post_corner_data),
       .post_regs_saturations(post_regs_saturations),
       .post_disagree        (post_disagree)
   );
@@ -162,7 +162,7 @@ module elb_chan
     elb_chan_corner u_corner (
         .clk                    (clk),
         .rst_n                  (rst_n_sync),
-        .post_corner_valid      (post_corner_valid[port]),
+        .post_corner_valid      (post_corner_valid),
         .post_corner_tag        (post_corner_tag[port]),
         .post_corner_data       (post_corner_data[port]),
         .out_corner_ready       (out_corner_ready[port]),

@@ -55,6 +55,15 @@ package elb_chan_pkg;
   // Latency from the acceptance of a group's last input beat to its first output beat
   localparam int unsigned LATENCY_LIMIT = 48;
 
+  // Fixed cycle counts from the acceptance of a beat: to the first valid output beat of the group
+  // that the beat completes (beat 15), and from a group's second beat to the cycle whose gains
+  // and mask the group latches and to its admission on each port. They add up the units'
+  // latencies: ingress and filter 3 cycles to the FFT, FFT 11 to the post stage, post stage 7 to
+  // set 0 and 8 to set 1, corner turn and output buffer 3 from set 1 to tvalid.
+  localparam int unsigned LATENCY_CYCLES = 25;
+  localparam int unsigned CONFIG_CYCLES = 16;
+  localparam int unsigned ADMIT_CYCLES = 21;
+
   // Corner-turn slots and the tag of a beat read from them
   localparam int unsigned LOCAL_CHANNEL_W = $clog2(PORT_CHANNELS);
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);

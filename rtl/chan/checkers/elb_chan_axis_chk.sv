@@ -15,10 +15,16 @@ module elb_chan_axis_chk
 );
 
   logic              active;
+  logic              clocked;
   logic              enabled;
   logic              transfer;
   logic              in_group_q;
   logic [DEST_W-1:0] last_dest_q;
+
+  // A reset that is low from time 0 has no falling edge, so the reset checks start at the first
+  // clock edge, where the flops take it
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
 
   // Checks start one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -44,7 +50,7 @@ module elb_chan_axis_chk
 
   // Reset
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tvalid);
+  assert property (@(posedge clk) clocked && !rst_n |-> !tvalid);
 
   // Handshake
   a_valid_held :

@@ -14,12 +14,19 @@ module elb_chan_top_chk
     input logic                  apb_pslverr
 );
 
+  logic clocked;
+
+  // A reset that is low from time 0 has no falling edge, so the reset checks start at the first
+  // clock edge, where the flops take it
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // Reset: no port takes a transfer
   a_no_input_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) clocked && !rst_n |-> !s_axis_tready);
 
   a_no_apb_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) clocked && !rst_n |-> !apb_pready);
 
   // Out of reset the input is never held off and APB has no wait states
   a_input_ready :
