@@ -16,5 +16,6 @@ rtl/chan/elb_chan_fft.sv
 rtl/chan/elb_chan_post.sv
 rtl/chan/elb_chan_corner.sv
 rtl/chan/elb_chan_out.sv
+rtl/chan/elb_chan_count.sv
 rtl/chan/elb_chan_regs.sv
 rtl/chan/elb_chan.sv

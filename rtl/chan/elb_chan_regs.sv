@@ -42,7 +42,6 @@ module elb_chan_regs
   localparam int unsigned GAIN_INDEX_W = $clog2(CHANNELS);
   localparam int unsigned STATUS_W = 32;
   localparam int unsigned COUNTERS = 6;
-  localparam int unsigned HIGH_W = COUNT_W - SATURATION_COUNT_W;
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -68,31 +67,6 @@ module elb_chan_regs
     return word_addr_t'(byte_addr >> 2);
   endfunction
 
-  // Counters stop at all ones. The low bits take the increment in a short adder, and the carry
-  // reaches the high bits through a prefix tree of ANDs, because a plain 32-bit add came out of
-  // synthesis as a carry chain that missed the clock at the slow corner.
-  function automatic count_t count_add(input count_t count,
-                                       input logic [SATURATION_COUNT_W-1:0] increment);
-    logic [SATURATION_COUNT_W:0] low;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] ones;
-    logic [HIGH_W-1:0] carry;
-    low  = {1'b0, count[SATURATION_COUNT_W-1:0]} + {1'b0, increment};
-    high = count[COUNT_W-1:SATURATION_COUNT_W];
-    ones = high;
-    for (int level = 0; (1 << level) < HIGH_W; level++) begin
-      for (int bit_index = 0; bit_index < HIGH_W; bit_index++) begin
-        if (bit_index[level]) begin
-          ones[bit_index] = ones[bit_index] & ones[((bit_index>>level)<<level)-1];
-        end
-      end
-    end
-    carry = {ones[HIGH_W-2:0], 1'b1} & {HIGH_W{low[SATURATION_COUNT_W]}};
-    if (low[SATURATION_COUNT_W] && ones[HIGH_W-1]) begin
-      return '1;
-    end
-    return {high ^ carry, low[SATURATION_COUNT_W-1:0]};
-  endfunction
 
   // Field masks of the writable registers
   localparam word_t CONTROL_FIELDS = word_t'((1 << CONTROL_ENABLE) | (1 << CONTROL_REALIGN));
@@ -457,16 +431,15 @@ module elb_chan_regs
 
   // A clear wins over a count in the same cycle
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter
-    elb_tmr_reg_mon #(
-        .WIDTH      (COUNT_W),
-        .RESET_VALUE('0)
+    elb_chan_count #(
+        .INCREMENT_W(SATURATION_COUNT_W)
     ) u_count (
-        .clk(clk),
-        .rst_n(rst_n),
-        .enable(counter_clear[counter] || counter_increment[counter] != '0),
-        .d(counter_clear[counter] ? '0 : count_add(counter_q[counter], counter_increment[counter])),
-        .q(counter_q[counter]),
-        .disagree(counter_disagree[counter])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (counter_clear[counter]),
+        .increment(counter_increment[counter]),
+        .count    (counter_q[counter]),
+        .disagree (counter_disagree[counter])
     );
   end
 
