@@ -48,6 +48,7 @@ module elb_chan
   config_t                                                     regs_config;
   logic                                                        regs_ingress_realign;
   logic                                                        ingress_pfb_beat_valid;
+  logic                                                        ingress_pfb_beat_half;
   logic         [            BEAT_W-1:0]                       ingress_pfb_beat_data;
   logic                                                        ingress_pfb_compute_valid;
   frame_tag_t                                                  ingress_pfb_compute_tag;
@@ -107,6 +108,7 @@ module elb_chan
       .regs_ingress_realign     (regs_ingress_realign),
       .ingress_pfb_beat_valid   (ingress_pfb_beat_valid),
       .ingress_pfb_beat_data    (ingress_pfb_beat_data),
+      .ingress_pfb_beat_half    (ingress_pfb_beat_half),
       .ingress_pfb_compute_valid(ingress_pfb_compute_valid),
       .ingress_pfb_compute_tag  (ingress_pfb_compute_tag),
       .ingress_regs_align_error (ingress_regs_align_error),
@@ -121,6 +123,7 @@ module elb_chan
       .rst_n                    (rst_n_sync),
       .ingress_pfb_beat_valid   (ingress_pfb_beat_valid),
       .ingress_pfb_beat_data    (ingress_pfb_beat_data),
+      .ingress_pfb_beat_half    (ingress_pfb_beat_half),
       .ingress_pfb_compute_valid(ingress_pfb_compute_valid),
       .ingress_pfb_compute_tag  (ingress_pfb_compute_tag),
       .pfb_fft_valid            (pfb_fft_valid),
