@@ -20,6 +20,12 @@ TB_TOP := tb_elb_tiadc
 TESTS ?= dv/tests
 TOP_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(TESTS)/*.list)))
 
+# The channelizer's bench and lists; its list lines carry the variant word chan
+CHAN_TB_FILES ?= dv/chan/tb/tb.f
+CHAN_TB_TOP := tb_elb_chan
+CHAN_TESTS ?= dv/chan/tests
+CHAN_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(CHAN_TESTS)/*.list)))
+
 empty :=
 space := $(empty) $(empty)
 comma := ,
@@ -80,11 +86,14 @@ VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +
 VERILATOR_FAIL_RE = %(Error|Fatal)
 VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
-TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
+TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list \
+  --known $(CHAN_TESTS)/known_issues.list
 VERILATOR_BUILD_TIMEOUT ?= 3600
 # The long robust runs take several times longer in Verilator than in the simulator
 VERILATOR_TEST_TIMEOUT ?= 900
 TOP_BENCH = top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS)))
+CHAN_BENCH = chan,$(CHAN_TB_TOP),$(CHAN_TB_FILES),$(subst $(space),$(comma),$(strip $(CHAN_LISTS)))
+BENCHES = $(if $(TOP_LISTS),--bench $(TOP_BENCH)) $(if $(CHAN_LISTS),--bench $(CHAN_BENCH))
 TEST_SIM_DIR := $(BUILD)/test/sim
 TEST_VERILATOR_DIR := $(BUILD)/test/verilator
 
@@ -94,17 +103,17 @@ test: test-sim test-verilator
 	@$(RUN_TESTS) summary $(TEST_SIM_DIR) $(TEST_VERILATOR_DIR)
 
 test-sim:
-	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) --bench $(TOP_BENCH) \
+	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) $(BENCHES) \
 	  --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
 
 test-verilator:
 	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --timeout $(VERILATOR_TEST_TIMEOUT) \
-	  --bench $(TOP_BENCH) --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
+	  $(BENCHES) --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
 	  --fail-re '$(VERILATOR_FAIL_RE)' || true
 
 # Line and branch coverage of the RTL and the cover points of rtl/checkers/elb_cover_chk.sv,
 # from the data of the last Verilator half of make test (run here first if there is none). The
-# data files are merged and annotated, and dv/coverage_summary.py checks the figures against the
+# data files of Elbeuf-TIADC's bench (top-*) are merged and annotated, and dv/coverage_summary.py checks the figures against the
 # tool's own summary and fails under COVERAGE_MIN percent or on a cover point never hit.
 COV_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
@@ -113,7 +122,7 @@ COVER_CHECKER := rtl/checkers/elb_cover_chk.sv
 coverage:
 	@test -f $(TEST_VERILATOR_DIR)/results.tsv || $(MAKE) --no-print-directory test-verilator
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
-	verilator_coverage --write $(COV_DIR)/merged.dat $(TEST_VERILATOR_DIR)/*/*.dat
+	verilator_coverage --write $(COV_DIR)/merged.dat $(TEST_VERILATOR_DIR)/top-*/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotate $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
 	verilator_coverage --report summary $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt
 	python3 dv/coverage_summary.py $(COV_DIR)/merged.dat --rtl rtl/elb_tiadc_gos.f,rtl/elb_tiadc_go.f \

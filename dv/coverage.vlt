@@ -16,3 +16,6 @@ coverage_off -file "*rtl/checkers/*"
 // The standard package that comes with Verilator, used by the testbench's mailboxes and
 // processes.
 coverage_off -file "*verilated_std.sv"
+
+// The channelizer's testbench, likewise.
+coverage_off -file "*dv/chan/tb/*"

@@ -15,7 +15,9 @@ import sys
 import time
 from pathlib import Path
 
-VARIANTS = {"gos": 1, "go": 0}
+# Variant word of a list line and the VARIANT parameter it gives the bench; chan is the
+# channelizer, which has one build
+VARIANTS = {"gos": 1, "go": 0, "chan": 2}
 FIELDS = ["bench", "name", "variant", "seed", "verdict", "known", "seconds", "reason", "log"]
 
 
@@ -35,24 +37,30 @@ def parse_list(path):
             continue
         words = line.split()
         if len(words) < 3 or words[1] not in VARIANTS or not words[2].isdigit() or int(words[2]) < 1:
-            raise ListError(f"{path}:{number}: expected '<test> <gos|go> <seed >= 1> [+plusargs]': {raw}")
+            raise ListError(f"{path}:{number}: expected '<test> <{'|'.join(VARIANTS)}> <seed >= 1> [+plusargs]': {raw}")
         if any(not word.startswith("+") for word in words[3:]):
             raise ListError(f"{path}:{number}: plusargs must start with '+': {raw}")
         tests.append({"name": words[0], "variant": words[1], "seed": int(words[2]), "plusargs": words[3:]})
     return tests
 
 
-def parse_known(path):
+def parse_known(paths):
     known = {}
-    if not path or not Path(path).exists():
-        return known
+    for path in paths or []:
+        if Path(path).exists():
+            known.update(parse_known_file(path))
+    return known
+
+
+def parse_known_file(path):
+    known = {}
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         if not raw.strip() or raw.strip().startswith("#"):
             continue
         body, _, reason = raw.partition("#")
         words = body.split()
         if len(words) != 2 or words[1] not in VARIANTS or not reason.strip():
-            raise ListError(f"{path}:{number}: expected '<test> <gos|go> # reason': {raw}")
+            raise ListError(f"{path}:{number}: expected '<test> <{'|'.join(VARIANTS)}> # reason': {raw}")
         known[(words[0], words[1])] = reason.strip()
     return known
 
@@ -215,7 +223,7 @@ def main():
     run = commands.add_parser("run")
     run.add_argument("--out", required=True)
     run.add_argument("--bench", action="append", help="name,top,files.f,list[,list...]")
-    run.add_argument("--known")
+    run.add_argument("--known", action="append", help="known-issue list, may be given again")
     run.add_argument("--run-cmd", required=True)
     run.add_argument("--build-cmd")
     run.add_argument("--warm", action="store_true", help="first test of each group runs alone first")
