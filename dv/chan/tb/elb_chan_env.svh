@@ -116,15 +116,8 @@ class elb_chan_env;
     apb.init();
   endfunction
 
-  function void use_spec_latency();
-`ifdef ELB_CHAN_LATENCY
-    scoreboard.latency_ref = `ELB_CHAN_LATENCY;
-    scoreboard.latency_from_spec = 1'b1;
-`endif
-  endfunction
-
   task start();
-    use_spec_latency();
+    scoreboard.latency_ref = LATENCY_CYCLES;
     fork
       monitor_loop();
       drive_input();

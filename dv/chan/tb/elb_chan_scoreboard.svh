@@ -45,9 +45,8 @@ class elb_chan_scoreboard;
   int unsigned     latency_checked;
   int              latency_seen_min;
   int              latency_seen_max;
-  // Expected latency: the specification's constant, or the first measured value if unknown
+  // Expected latency, the design's constant
   int              latency_ref;
-  bit              latency_from_spec;
 
   // Datapath upsets: tdata may differ in groups whose input overlaps an upset
   longint unsigned upset_cycles[$];
@@ -57,8 +56,7 @@ class elb_chan_scoreboard;
     this.model = model;
     errors = 0;
     max_errors_shown = 20;
-    latency_ref = -1;
-    latency_from_spec = 1'b0;
+    latency_ref = LATENCY_CYCLES;
     latency_checked = 0;
     latency_seen_min = 1 << 30;
     latency_seen_max = -1;
@@ -382,12 +380,6 @@ class elb_chan_scoreboard;
     latency = int'(valid_cycle[port] - group.last_cycle);
     if (latency < latency_seen_min) latency_seen_min = latency;
     if (latency > latency_seen_max) latency_seen_max = latency;
-    if (latency_ref < 0) begin
-      if (last_ready_low[port] < group.last_cycle && previous_done[port] < group.last_cycle) begin
-        latency_ref = latency;
-        $display("scoreboard: latency %0d cycles measured on port %0d", latency, port);
-      end else return;
-    end
     idle = last_ready_low[port] < group.last_cycle &&
         previous_done[port] < group.last_cycle + longint'(latency_ref);
     if (latency < latency_ref) begin

@@ -1,0 +1,211 @@
+Channelizer verification
+========================
+
+The channelizer is verified at the top level by one class-based SystemVerilog
+testbench, ``tb_elb_chan``, written from the interface specification without
+reading the RTL of its units. A transaction-level reference model predicts
+every output beat bit for bit, which groups each port sends and which it may
+drop, the counters, the alarms and every APB response. The same testbench runs
+in the simulator and in Verilator, with the bound checkers of
+``rtl/chan/checkers/`` compiled in.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Job
+   * - reference model
+     - ``elb_chan_ref_model.svh``
+     - alignment, frames and groups from the accepted beats, the filter, FFT,
+       split and gain arithmetic of the specification, the configuration log
+       and the register rules
+   * - scoreboard
+     - ``elb_chan_scoreboard.svh``
+     - both ports beat by beat against the model: whole groups in order, drops
+       only where every slot was held, the fixed latency
+   * - environment
+     - ``elb_chan_env.svh``
+     - input driver with gaps, ``tready`` patterns per port, one monitor loop
+       that feeds the model and the scoreboard in cycle order, resets and the
+       end-of-test checks of counters, alarms, ``status`` and ``alarm_irq``
+   * - APB agent
+     - ``elb_chan_apb_agent.svh``
+     - APB4 accesses with strobes and ``pprot``, also starting in the first
+       cycle after a reset
+   * - stimulus
+     - ``elb_chan_source.svh``
+     - tones, band-limited noise (many tones of random frequency in a band),
+       white noise and impulses at 1280 MS/s, and the block marks with early,
+       missing and late starts, misplaced ends and breaks
+   * - upset taps
+     - ``elb_chan_upset.svh``
+     - a tap bound into every ``elb_tmr_reg_mon`` and every RAM macro, each
+       registering its own path
+   * - tests
+     - ``elb_chan_tests.svh``
+     - the tests below, selected by ``+TEST=``
+
+The model is fed by one monitor loop that looks at every clock edge in a fixed
+order: reset, the input handshake, a completed APB write, then the two output
+ports. A write that completes in cycle t is therefore in force for a beat
+accepted in cycle t + 1, as the specification states. The model forms frame m
+when beat 2m + 1 after the anchor is accepted and keeps, for every group, the
+split output 2X of its eight frames before the gain, together with the cycle
+a in which the group's beat 1 was accepted. The gains and the mask that apply
+to a group are the ones in force at cycle a + ``CONFIG_CYCLES``, and admission
+happens at a + ``ADMIT_CYCLES`` (both from ``elb_chan_pkg``).
+
+The arithmetic was checked against a separate Python implementation of the
+specification's formulas before the RTL existed: 1,312 output samples of a
+noisy input agreed bit for bit in both simulators.
+
+Scoreboard rules
+----------------
+
+Each port has a queue of the groups the model formed, in order. A beat with
+``tuser`` starts the next group. The scoreboard compares every beat (``tdata``,
+``tdest``, ``tuser``, ``tlast``) with the model and requires the group to end
+with ``tlast`` after exactly its enabled channels. A group that does not appear
+is accepted as dropped only if all four slots of that port were held at its
+admission cycle, counting each sent group's slot until the cycle in which its
+last beat was taken and a discarded group's slot until the first frame after
+the new anchor reached the corner turn. A group sent while every slot was held
+is an error as well. A group with no enabled channel on a port is expected on
+that port neither as beats nor as a drop. The drops found this way are the
+expected ``DROPSn`` count and set the expected ``OVERFLOWn`` alarm.
+
+The latency is checked on every group whose port had sent all older groups
+by the group's last input beat plus ``LATENCY_CYCLES`` and whose ``tready``
+stayed high from that beat on. It must equal ``LATENCY_CYCLES``, and no group
+may ever come earlier. A beat that stays offered must hold its value until it
+is taken, and ``tvalid`` may not fall before that.
+
+Where a rule leaves the outcome open, the model carries every candidate (for
+example both settings of a configuration write near a latch cycle) and the
+scoreboard accepts either, but one for the whole group on both ports. With the
+cycle rules of the specification in place there is exactly one candidate.
+
+Upsets
+------
+
+A tap bound into every ``elb_tmr_reg_mon`` flips one bit of one copy just after
+a clock edge and releases it at the falling edge, so the next edge sees one
+disagreeing copy once. ``chan_upset_tmr`` does this once for every
+triplicated register of the block, in random order with random bits and
+copies, under traffic. Every output beat must still match the model, and
+``UPSETS`` must read exactly the number of flips. A tap bound into each of the
+16 RAM macros flips one bit of one word; ``chan_upset_ram`` then lets the beats
+of groups that were in flight differ in ``tdata`` only, never in ``tdest``,
+``tuser`` or ``tlast``, and requires every later group to be exact.
+
+Tests
+-----
+
+Every test ends by running the input out, letting the ports drain, and
+checking that every group the model formed was sent or legitimately dropped,
+then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
+``SATURATIONS``, ``UPSETS``, ``ALARM`` and ``STATUS`` and compares them, the
+``status`` port and ``alarm_irq`` with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - List
+     - What it covers
+   * - ``chan_smoke``
+     - datapath
+     - three tones, back-to-back input, all ports ready
+   * - ``chan_tone_centre``
+     - datapath
+     - a tone at the centre of every channel 1 to 31 at once; besides the
+       model, each channel's mean must have magnitude A/2 within 5%
+   * - ``chan_tone_offset``
+     - datapath
+     - a tone at c x 20 MHz + d on every channel, d random between 1 and
+       7 MHz either side; besides the model, the channel's samples projected on
+       a rotation at +d must give A/2 within 5%, and on -d less than 15% of
+       that, so a mirrored channel fails
+   * - ``chan_multitone_gaps``
+     - datapath
+     - twelve tones, band-limited noise and white noise with random input gaps
+   * - ``chan_impulse``
+     - datapath
+     - impulses of +30000 and -32768 every 67 samples, so each sample offset
+       and so each branch and tap is hit alone
+   * - ``chan_noise_ready``
+     - stream
+     - full-band noise, input gaps, random ``tready`` at 90% and 70%
+   * - ``chan_ready_stalls``
+     - stream
+     - port 1 held off for 60 to 260 cycles at a time: whole groups dropped
+       there and counted, port 0 never drops
+   * - ``chan_input_stop``
+     - stream
+     - the input stops right after a group, six times; the group must leave
+       in the fixed latency
+   * - ``chan_align_errors``
+     - stream
+     - early, missing and late starts and missing or extra ends, in random
+       order in mid-group, with partial groups discarded
+   * - ``chan_breaks``
+     - stream
+     - ``tuser[1]`` in mid-group and on a group boundary
+   * - ``chan_block_len``
+     - stream
+     - block lengths 5, 0, 1 and 32 against groups of 16 beats, each set with
+       a realign and left with a partial group
+   * - ``chan_enable``
+     - control
+     - ``ENABLE`` cleared and set at random cycles under traffic, also inside
+       one group
+   * - ``chan_realign``
+     - control
+     - ``REALIGN`` at random cycles while port 1 drops groups
+   * - ``chan_mask_gain``
+     - control
+     - 40 gain and mask writes at random cycles, many within a few cycles of a
+       latch cycle, including a mask with no channel on port 0
+   * - ``chan_saturation``
+     - control
+     - gains up to 16 on strong tones: saturated samples counted, the alarm
+       cleared by W1C, masked off ``alarm_irq`` and set again
+   * - ``chan_reset``
+     - control
+     - reset of 1 to 20 cycles in mid-traffic with random ``tready``, and an
+       APB read or write whose setup phase is in the first cycle after reset
+   * - ``chan_regs``
+     - control
+     - reset values, read-only words, random writes with random strobes and
+       address bits 1:0, unmapped addresses (PSLVERR and read data 0), the
+       alignment alarm, its mask and W1C, a counter cleared by a write without
+       strobes
+   * - ``chan_upset_tmr``
+     - upset
+     - one flip in one copy of every triplicated register under traffic
+   * - ``chan_upset_ram``
+     - upset
+     - 24 flips in corner-turn RAM words under random ``tready``
+
+Running
+-------
+
+The lists are ``dv/chan/tests/*.list``, one run per line with the variant word
+``chan`` and a fixed seed. ``make test-sim`` and ``make test-verilator`` run
+them beside Elbeuf-TIADC's lists. To run a few, write them into a list in a
+folder of your own and pass ``CHAN_TESTS=<folder>`` (and ``TESTS`` pointing at
+a folder with no lists, to leave Elbeuf-TIADC's out). A failing test that
+stays open is listed in ``dv/chan/tests/known_issues.list`` with its reason.
+
+Not covered
+-----------
+
+The counters stopping at 0xFFFFFFFF, an alarm set and cleared on the same
+edge, and a counter cleared on the edge of a count are not reached by any
+test, because the testbench cannot place a write on those edges without
+reading internal signals. Upsets of datapath flops other than the RAM words
+are not injected yet.
