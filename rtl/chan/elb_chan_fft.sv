@@ -51,12 +51,10 @@ module elb_chan_fft
   cdata_t     [POINTS_PER_CYCLE-1:0] high_s1;
   cdata_t     [POINTS_PER_CYCLE-1:0] sum_s2;
   cdata_t     [POINTS_PER_CYCLE-1:0] difference_s2;
-  logic                              rotated_valid_s4;
-  cdata_t     [POINTS_PER_CYCLE-1:0] rotated_s4;
-  frame_tag_t                        rotated_tag_s4;
-  logic                              half_valid;
-  cdata_t     [POINTS_PER_CYCLE-1:0] half_points;
-  frame_tag_t                        half_tag;
+  logic                              half_valid_s5;
+  cdata_t     [POINTS_PER_CYCLE-1:0] half_s5;
+  frame_tag_t                        half_tag_s5;
+  frame_tag_t                        difference_tag;
   logic                              butterfly2_valid;
   cdata_t     [POINTS_PER_CYCLE-1:0] butterfly2_points;
   frame_tag_t                        butterfly2_tag;
@@ -152,19 +150,21 @@ module elb_chan_fft
   ) u_rotate1 (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (first_s2.valid),
-      .in_points (difference_s2),
-      .in_tag    (first_s2.tag),
-      .out_valid (rotated_valid_s4),
-      .out_points(rotated_s4),
-      .out_tag   (rotated_tag_s4),
+      .in_valid   (first_s2.valid),
+      .in_points  (difference_s2),
+      .in_tag     (difference_tag),
+      .pass_valid (sums_s3.valid),
+      .pass_points(sum_s2),
+      .pass_tag   (sums_s3.tag),
+      .out_valid (half_valid_s5),
+      .out_points(half_s5),
+      .out_tag   (half_tag_s5),
       .disagree  (rotate_disagree)
   );
 
-  // Shared pipeline input: the sums as part 0 while the differences are in the second
-  // rotation stage, then the rotated differences as part 1. The sums stay in the first
-  // stage's register until the next frame is formed, two cycles after this one at the
-  // soonest, so they are still there when the rotation is half done.
+  // The sums wait in the first stage's register and enter the rotation's last register one
+  // cycle ahead of the rotated differences. The next frame is formed two cycles after this
+  // one at the soonest, so they are still there.
   elb_tmr_reg_mon #(
       .WIDTH($bits(flow_t))
   ) u_sums (
@@ -176,16 +176,7 @@ module elb_chan_fft
       .disagree(sums_disagree)
   );
 
-  always_comb begin
-    half_valid  = sums_s3.valid || rotated_valid_s4;
-    half_points = sum_s2;
-    half_tag    = sums_s3.tag;
-    if (rotated_valid_s4) begin
-      half_points   = rotated_s4;
-      half_tag      = rotated_tag_s4;
-      half_tag.half = 1'b1;
-    end
-  end
+  assign difference_tag = '{half: 1'b1, frame: first_s2.tag.frame, history_ok: first_s2.tag.history_ok};
 
   // Spans 8 and 4 with their twiddles, then spans 2 and 1
   elb_chan_fft_butterfly #(
@@ -193,9 +184,9 @@ module elb_chan_fft
   ) u_butterfly2 (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (half_valid),
-      .in_points (half_points),
-      .in_tag    (half_tag),
+      .in_valid  (half_valid_s5),
+      .in_points (half_s5),
+      .in_tag    (half_tag_s5),
       .out_valid (butterfly2_valid),
       .out_points(butterfly2_points),
       .out_tag   (butterfly2_tag),
@@ -210,6 +201,9 @@ module elb_chan_fft
       .in_valid  (butterfly2_valid),
       .in_points (butterfly2_points),
       .in_tag    (butterfly2_tag),
+      .pass_valid (1'b0),
+      .pass_points('0),
+      .pass_tag   ('0),
       .out_valid (rotate2_valid),
       .out_points(rotate2_points),
       .out_tag   (rotate2_tag),
@@ -238,6 +232,9 @@ module elb_chan_fft
       .in_valid  (butterfly3_valid),
       .in_points (butterfly3_points),
       .in_tag    (butterfly3_tag),
+      .pass_valid (1'b0),
+      .pass_points('0),
+      .pass_tag   ('0),
       .out_valid (rotate3_valid),
       .out_points(rotate3_points),
       .out_tag   (rotate3_tag),

@@ -1,9 +1,11 @@
-// Twiddle rotation of the differences of one FFT stage, in two register stages
+// Twiddle rotation of the differences of one FFT stage, in three register stages
 //
-// The four products of each nontrivial twiddle are registered first, and their sums are
-// rounded to the data width in the second stage; one multiplier and one sum do not fit in a
-// single cycle at the slow corner. Points with the twiddle 1 or -j are exact and only wait.
-// With SPAN 16 every input point is a difference of the first stage, and point n takes W32^n.
+// Each nontrivial twiddle goes through elb_chan_twiddle_round for its real and imaginary
+// parts, whose result registers are the last stage. Points with the twiddle 1 or -j are
+// exact and only wait. With SPAN 16 every input
+// point is a difference of the first stage and point n takes W32^n; there the first
+// stage's sums come in on the pass input and take the last register one cycle ahead of
+// the rotated differences, so both halves leave in consecutive cycles.
 module elb_chan_fft_rotate
   import elb_chan_pkg::*;
   import elb_chan_table_pkg::*;
@@ -15,21 +17,20 @@ module elb_chan_fft_rotate
     input  logic                              in_valid,
     input  cdata_t     [POINTS_PER_CYCLE-1:0] in_points,
     input  frame_tag_t                        in_tag,
+    input  logic                              pass_valid,
+    input  cdata_t     [POINTS_PER_CYCLE-1:0] pass_points,
+    input  frame_tag_t                        pass_tag,
     output logic                              out_valid,
     output cdata_t     [POINTS_PER_CYCLE-1:0] out_points,
     output frame_tag_t                        out_tag,
     output logic                              disagree
 );
 
-  localparam int unsigned PRODUCT_W = DATA_W + TWIDDLE_W;
-  localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int NO_TWIDDLE = -1;
   localparam int QUARTER = FFT_POINTS / 4;
+  localparam int unsigned SPLIT_LOW_W = DATA_W / 2;
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  localparam sum_t ROUND_HALF = sum_t'(1) <<< (TWIDDLE_FRAC - 1);
+  typedef logic signed [TWIDDLE_W-1:0] twiddle_t;
 
   typedef struct packed {
     logic       valid;
@@ -49,11 +50,17 @@ module elb_chan_fft_rotate
     return (position - SPAN) * (FFT_POINTS / 2 / SPAN);
   endfunction
 
-  flow_t flow_d;
-  flow_t flow_s1;
-  flow_t flow_s2;
-  logic  disagree_s1;
-  logic  disagree_s2;
+  flow_t                         flow_d;
+  flow_t                         flow_s1;
+  flow_t                         flow_s2;
+  flow_t                         flow_out_d;
+  flow_t                         flow_s3;
+  logic  [                  2:0] stage_disagree;
+  logic  [                  2:0] stage_enable;
+  cdata_t [POINTS_PER_CYCLE-1:0] rotated;
+  cdata_t [POINTS_PER_CYCLE-1:0] point_s3;
+
+  assign stage_enable = {flow_s2.valid, flow_s1.valid, in_valid};
 
   for (genvar index = 0; index < POINTS_PER_CYCLE; index++) begin : g_point
     localparam int EXPONENT = exponent(index);
@@ -71,7 +78,7 @@ module elb_chan_fft_rotate
         end
       end
 
-      assign out_points[index] = point_s2;
+      assign rotated[index] = point_s2;
 
     end else if (EXPONENT == QUARTER) begin : g_minus_j
       cdata_t point_s1;
@@ -88,41 +95,85 @@ module elb_chan_fft_rotate
         end
       end
 
-      assign out_points[index] = point_s2;
+      assign rotated[index] = point_s2;
 
     end else begin : g_multiply
-      localparam product_t COS = product_t'(W32_COS[EXPONENT]);
-      localparam product_t SIN = product_t'(W32_SIN[EXPONENT]);
+      localparam twiddle_t COS = W32_COS[EXPONENT];
+      localparam twiddle_t SIN = W32_SIN[EXPONENT];
 
-      product_t re_cos_s1;
-      product_t im_sin_s1;
-      product_t re_sin_s1;
-      product_t im_cos_s1;
-      cdata_t   point_s2;
+      // Real part a c - b s, imaginary part a s + b c. The FFT has no use for the mirror
+      // rounding.
+      /* verilator lint_off PINCONNECTEMPTY */
+      elb_chan_twiddle_round #(
+          .X_W   (DATA_W),
+          .K_W   (TWIDDLE_W),
+          .LOW_W (SPLIT_LOW_W),
+          .SHIFT (TWIDDLE_FRAC),
+          .OUT_W (DATA_W),
+          .MIRROR(1'b0)
+      ) u_real (
+          .clk          (clk),
+          .enable       (stage_enable),
+          .x0           (in_points[index].re),
+          .k0           (COS),
+          .x1           (in_points[index].im),
+          .k1           (-SIN),
+          .bypass       (pass_valid),
+          .bypass_value (pass_points[index].re),
+          .result       (rotated[index].re),
+          .result_mirror()
+      );
 
-      always_ff @(posedge clk) begin
-        if (in_valid) begin
-          re_cos_s1 <= product_t'(in_points[index].re) * COS;
-          im_sin_s1 <= product_t'(in_points[index].im) * SIN;
-          re_sin_s1 <= product_t'(in_points[index].re) * SIN;
-          im_cos_s1 <= product_t'(in_points[index].im) * COS;
-        end
-      end
-
-      // Round half up
-      always_ff @(posedge clk) begin
-        if (flow_s1.valid) begin
-          point_s2.re <= data_t'((sum_t'(re_cos_s1) - sum_t'(im_sin_s1) + ROUND_HALF) >>> TWIDDLE_FRAC);
-          point_s2.im <= data_t'((sum_t'(re_sin_s1) + sum_t'(im_cos_s1) + ROUND_HALF) >>> TWIDDLE_FRAC);
-        end
-      end
-
-      assign out_points[index] = point_s2;
+      elb_chan_twiddle_round #(
+          .X_W   (DATA_W),
+          .K_W   (TWIDDLE_W),
+          .LOW_W (SPLIT_LOW_W),
+          .SHIFT (TWIDDLE_FRAC),
+          .OUT_W (DATA_W),
+          .MIRROR(1'b0)
+      ) u_imaginary (
+          .clk          (clk),
+          .enable       (stage_enable),
+          .x0           (in_points[index].re),
+          .k0           (SIN),
+          .x1           (in_points[index].im),
+          .k1           (COS),
+          .bypass       (pass_valid),
+          .bypass_value (pass_points[index].im),
+          .result       (rotated[index].im),
+          .result_mirror()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   end
 
+  // Last register of the exact points, which also takes the pass points
+  for (genvar index = 0; index < POINTS_PER_CYCLE; index++) begin : g_last
+    if (exponent(index) == NO_TWIDDLE || exponent(index) == 0 || exponent(index) == QUARTER)
+    begin : g_register
+      always_ff @(posedge clk) begin
+        if (flow_s2.valid) begin
+          point_s3[index] <= rotated[index];
+        end else if (pass_valid) begin
+          point_s3[index] <= pass_points[index];
+        end
+      end
+    end else begin : g_rounded
+      assign point_s3[index] = rotated[index];
+    end
+  end
+
+  assign out_points = point_s3;
+
   // Valid and tag
   assign flow_d = in_valid ? '{valid: 1'b1, tag: in_tag} : '0;
+
+  always_comb begin
+    flow_out_d = flow_s2;
+    if (!flow_s2.valid) begin
+      flow_out_d = pass_valid ? '{valid: 1'b1, tag: pass_tag} : '0;
+    end
+  end
 
   elb_tmr_reg_mon #(
       .WIDTH($bits(flow_t))
@@ -132,7 +183,7 @@ module elb_chan_fft_rotate
       .enable  (1'b1),
       .d       (flow_d),
       .q       (flow_s1),
-      .disagree(disagree_s1)
+      .disagree(stage_disagree[0])
   );
 
   elb_tmr_reg_mon #(
@@ -143,11 +194,22 @@ module elb_chan_fft_rotate
       .enable  (1'b1),
       .d       (flow_s1),
       .q       (flow_s2),
-      .disagree(disagree_s2)
+      .disagree(stage_disagree[1])
   );
 
-  assign out_valid = flow_s2.valid;
-  assign out_tag   = flow_s2.tag;
-  assign disagree  = disagree_s1 || disagree_s2;
+  elb_tmr_reg_mon #(
+      .WIDTH($bits(flow_t))
+  ) u_flow3 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .d       (flow_out_d),
+      .q       (flow_s3),
+      .disagree(stage_disagree[2])
+  );
+
+  assign out_valid = flow_s3.valid;
+  assign out_tag   = flow_s3.tag;
+  assign disagree  = |stage_disagree;
 
 endmodule
