@@ -277,7 +277,7 @@ module tb_elb_chan_fft_post;
       upset_active = 1'b0;                                      \
     end
 
-  localparam int unsigned UPSET_TARGETS = 21;
+  localparam int unsigned UPSET_TARGETS = 30;
 
   initial begin
     @(posedge rst_n[0]);
@@ -293,20 +293,29 @@ module tb_elb_chan_fft_post;
         3: `ELB_UPSET(u_fft.u_sums.u_copy_a.value_q)
         4: `ELB_UPSET(u_fft.u_rotate1.u_flow1.u_copy_b.value_q)
         5: `ELB_UPSET(u_fft.u_rotate1.u_flow2.u_copy_c.value_q)
-        6: `ELB_UPSET(u_fft.u_butterfly2.u_flow.u_copy_a.value_q)
-        7: `ELB_UPSET(u_fft.u_rotate2.u_flow1.u_copy_b.value_q)
-        8: `ELB_UPSET(u_fft.u_rotate2.u_flow2.u_copy_c.value_q)
-        9: `ELB_UPSET(u_fft.u_butterfly3.u_flow.u_copy_a.value_q)
-        10: `ELB_UPSET(u_fft.u_rotate3.u_flow1.u_copy_b.value_q)
-        11: `ELB_UPSET(u_fft.u_rotate3.u_flow2.u_copy_c.value_q)
-        12: `ELB_UPSET(u_fft.u_last.u_flow1.u_copy_a.value_q)
-        13: `ELB_UPSET(u_fft.u_last.u_flow2.u_copy_b.value_q)
-        14: `ELB_UPSET(u_post.u_flow1.u_copy_c.value_q)
-        15: `ELB_UPSET(u_post.u_flow2.u_copy_a.value_q)
-        16: `ELB_UPSET(u_post.u_flow3.u_copy_b.value_q)
-        17: `ELB_UPSET(u_post.u_flow4.u_copy_c.value_q)
-        18: `ELB_UPSET(u_post.u_flow5.u_copy_a.value_q)
-        19: `ELB_UPSET(u_post.u_shadow.u_copy_b.value_q)
+        6: `ELB_UPSET(u_fft.u_rotate1.u_flow3.u_copy_a.value_q)
+        7: `ELB_UPSET(u_fft.u_butterfly2.u_flow.u_copy_b.value_q)
+        8: `ELB_UPSET(u_fft.u_rotate2.u_flow1.u_copy_c.value_q)
+        9: `ELB_UPSET(u_fft.u_rotate2.u_flow2.u_copy_a.value_q)
+        10: `ELB_UPSET(u_fft.u_rotate2.u_flow3.u_copy_b.value_q)
+        11: `ELB_UPSET(u_fft.u_butterfly3.u_flow.u_copy_c.value_q)
+        12: `ELB_UPSET(u_fft.u_rotate3.u_flow1.u_copy_a.value_q)
+        13: `ELB_UPSET(u_fft.u_rotate3.u_flow2.u_copy_b.value_q)
+        14: `ELB_UPSET(u_fft.u_rotate3.u_flow3.u_copy_c.value_q)
+        15: `ELB_UPSET(u_fft.u_last.u_flow1.u_copy_a.value_q)
+        16: `ELB_UPSET(u_fft.u_last.u_flow2.u_copy_b.value_q)
+        17: `ELB_UPSET(u_post.g_flow[1].u_flow.u_copy_c.value_q)
+        18: `ELB_UPSET(u_post.g_flow[2].u_flow.u_copy_a.value_q)
+        19: `ELB_UPSET(u_post.g_flow[3].u_flow.u_copy_b.value_q)
+        20: `ELB_UPSET(u_post.g_flow[4].u_flow.u_copy_c.value_q)
+        21: `ELB_UPSET(u_post.g_flow[5].u_flow.u_copy_a.value_q)
+        22: `ELB_UPSET(u_post.g_flow[6].u_flow.u_copy_b.value_q)
+        23: `ELB_UPSET(u_post.g_flow[7].u_flow.u_copy_c.value_q)
+        24: `ELB_UPSET(u_post.g_flow[8].u_flow.u_copy_a.value_q)
+        25: `ELB_UPSET(u_post.g_flow[9].u_flow.u_copy_b.value_q)
+        26: `ELB_UPSET(u_post.g_flow[10].u_flow.u_copy_c.value_q)
+        27: `ELB_UPSET(u_post.u_shadow.u_copy_a.value_q)
+        28: `ELB_UPSET(u_post.u_shadow.u_copy_b.value_q)
         default: `ELB_UPSET(u_post.u_set_flow.u_copy_c.value_q)
       endcase
       upsets_done++;
