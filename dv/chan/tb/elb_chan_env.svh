@@ -449,6 +449,10 @@ class elb_chan_env;
     if (status_value[STATUS_ALIGNED] != (model.state == elb_chan_ref_model::INGRESS_ALIGNED))
       fail($sformatf("STATUS aligned bit %0b, model state %s", status_value[STATUS_ALIGNED],
                      model.state.name()));
+    if (status_value[STATUS_HISTORY_FULL] !=
+        (model.state == elb_chan_ref_model::INGRESS_ALIGNED && model.beat_index >= HISTORY_BEATS))
+      fail($sformatf("STATUS history-full bit %0b, model %0d beats since the anchor",
+                     status_value[STATUS_HISTORY_FULL], model.beat_index));
     if (status_value[STATUS_SLOTS0_LSB+:3] != 0 || status_value[STATUS_SLOTS1_LSB+:3] != 0)
       fail($sformatf("STATUS shows slots in use after the outputs drained: 0x%08h", status_value));
     if (status_value[STATUS_ALARM_LSB+:ALARM_W] != value[ALARM_W-1:0])

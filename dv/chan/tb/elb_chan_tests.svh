@@ -49,9 +49,16 @@ function automatic real chan_projection(elb_chan_env env, int unsigned channel, 
   return $sqrt(sum_re * sum_re + sum_im * sum_im) / real'(count);
 endfunction
 
-// Tones on every channel at centre + offset: magnitude A/2 at +offset, the mirror far below
-task automatic chan_check_tones(elb_chan_env env, real amplitude, real offsets[CHANNELS]);
+// Tones on every channel at centre + offset: magnitude A/2 at +offset, the mirror far below.
+// With a DC level on the input, channel 0 carries it at its full value.
+task automatic chan_check_tones(elb_chan_env env, real amplitude, real offsets[CHANNELS], bit dc);
   int unsigned checked = 0;
+  if (dc) begin
+    real level = chan_projection(env, 0, 0.0, 1'b0);
+    if (level < 0.95 * amplitude || level > 1.05 * amplitude)
+      env.fail($sformatf("channel 0: DC level %0.1f comes out as %0.1f", amplitude, level));
+    checked++;
+  end
   for (int c = 1; c < CHANNELS; c++) begin
     real main = chan_projection(env, c, offsets[c], 1'b0);
     real mirror = chan_projection(env, c, offsets[c], 1'b1);
@@ -91,12 +98,13 @@ task automatic chan_test_tones(elb_chan_env env, bit off_centre);
     end
     env.signal.add_tone(CHAN_SPACING_MHZ * c + offsets[c], amplitude);
   end
+  if (!off_centre) env.signal.add_tone(0.0, amplitude, 0.0);
   env.gap_percent = 10;
   env.gap_max = 3;
   env.record_samples = 1'b1;
   chan_push_groups(env, 12);
   env.finish();
-  chan_check_tones(env, amplitude, offsets);
+  chan_check_tones(env, amplitude, offsets, !off_centre);
 endtask
 
 task automatic chan_test_multitone_gaps(elb_chan_env env);
