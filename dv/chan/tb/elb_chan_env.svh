@@ -37,6 +37,7 @@ class elb_chan_env;
   // Time and checks
   longint unsigned cycle;
   bit in_reset;
+  int unsigned edges_since_reset;
   int unsigned failures_count;
   int unsigned protocol_errors;
   longint unsigned watchdog_cycles;
@@ -117,6 +118,7 @@ class elb_chan_env;
   endfunction
 
   task start();
+    model.trace = $test$plusargs("TRACE");
     scoreboard.latency_ref = LATENCY_CYCLES;
     fork
       monitor_loop();
@@ -235,8 +237,16 @@ class elb_chan_env;
       end
       if (in_reset) begin
         in_reset = 1'b0;
+        edges_since_reset = 0;
         model.reset(cycle);
         scoreboard.flush(cycle);
+      end
+      // The logic leaves reset on the second rising edge after rst_n rises, so the ports stay
+      // closed as sampled at the first two edges
+      if (edges_since_reset < 2) begin
+        edges_since_reset++;
+        check_in_reset();
+        continue;
       end
       if (cycle > watchdog_cycles) begin
         $display("TEST FAILED");

@@ -103,6 +103,9 @@ class elb_chan_ref_model;
   int unsigned next_group_id;
   longint unsigned beats_accepted;
 
+  // Trace of the alignment decisions, for debugging a failing test (+TRACE)
+  bit trace;
+
   // Values past the widths of the unit interfaces
   int unsigned width_faults;
   string width_fault_text;
@@ -309,6 +312,7 @@ class elb_chan_ref_model;
     merged = (current_value & ~strobe_mask) | (wdata & strobe_mask);
     if ((merged & ~fields) != 0) return 1'b1;
 
+    if (trace) $display("model: cycle %0d write 0x%03h = 0x%08h", cycle, addr, merged);
     case (addr)
       REG_CONTROL: begin
         if (merged[CONTROL_ENABLE] && !enable && state == INGRESS_IDLE) state = INGRESS_WAITING;
@@ -433,6 +437,7 @@ class elb_chan_ref_model;
       INGRESS_IDLE: return;
       INGRESS_WAITING: begin
         if (!enable) begin
+          if (trace) $display("model: cycle %0d stop while waiting", cycle);
           state = INGRESS_IDLE;
           return;
         end
@@ -443,6 +448,7 @@ class elb_chan_ref_model;
       default: begin
         // Enable cleared: the block stops at the first beat of the next group
         if (!enable && beat_index % BEATS_PER_GROUP == 0) begin
+          if (trace) $display("model: cycle %0d stop at a group boundary", cycle);
           state = INGRESS_IDLE;
           current = null;
           return;
@@ -459,6 +465,9 @@ class elb_chan_ref_model;
       end
     endcase
 
+    if (trace)
+      $display("model: cycle %0d beat user %b last %0d state %s position %0d index %0d -> %s",
+               cycle, user, last, state.name(), position, beat_index, anchor ? "anchor" : "");
     if (anchor) begin
       abandon_current();
       state = INGRESS_ALIGNED;

@@ -315,6 +315,7 @@ class elb_chan_scoreboard;
   endfunction
 
   function void start_group(int unsigned port, longint unsigned cycle, elb_chan_beat_t seen);
+    if (model.trace) $display("scoreboard: cycle %0d port %0d group start, dest %0d", cycle, port, seen.dest);
     pass_over(port, cycle, 1'b0);
     forever begin
       elb_chan_group group;
@@ -347,7 +348,9 @@ class elb_chan_scoreboard;
       end
       drop_bounds(port, next_index[port], must_drop, may_drop);
 
-      if (!match && (may_drop || !all_mask)) begin
+      // A group that no slot could take is passed over even if its data looks alike; one that
+      // the rules leave open goes by the data
+      if ((must_drop && all_mask) || (!match && (may_drop || !all_mask))) begin
         // Passed over: dropped at admission, or masked off under another candidate
         fate[port][group.id] = FATE_MAYBE_DROPPED;
         if (must_drop && all_mask) begin
@@ -360,9 +363,6 @@ class elb_chan_scoreboard;
       end
 
       if (!match) foreach (list[i]) list[i].alive = 1'b1;
-      if (must_drop && all_mask)
-        error($sformatf("port %0d cycle %0d: group %0d sent although all %0d slots were held", port,
-                        cycle, group.number, SLOTS));
       active[port] = group;
       active_expect[port] = list;
       beat_count[port] = 0;

@@ -65,7 +65,8 @@ module elb_chan_upset_ram_tap (
     if (chan_upset_target == id) begin
       @(posedge clk);
       #1;
-      memory[chan_upset_bit/32][chan_upset_bit%32] = ~memory[chan_upset_bit/32][chan_upset_bit%32];
+      RM_IHPSG13_2P_64x32_c2.memory[chan_upset_bit/32][chan_upset_bit%32] =
+          ~RM_IHPSG13_2P_64x32_c2.memory[chan_upset_bit/32][chan_upset_bit%32];
       chan_upset_done++;
     end
   end
