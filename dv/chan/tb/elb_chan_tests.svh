@@ -16,6 +16,23 @@ function automatic void chan_push_groups(elb_chan_env env, int unsigned groups);
   env.push_beats(groups * BEATS_PER_GROUP);
 endfunction
 
+// Waits until the model has formed frame 0 of one more group, and gives that group's cycle a
+task automatic chan_wait_group(elb_chan_env env, output longint unsigned admit_cycle);
+  int unsigned count = env.model.groups.size();
+  while (env.model.groups.size() == count) @(env.sys.mon_cb);
+  admit_cycle = env.model.groups[$].admit_cycle;
+endtask
+
+// Waits until the aligned model has taken the given beat of a group (0 to 15)
+task automatic chan_wait_beat(elb_chan_env env, int unsigned beat, int unsigned limit = 400);
+  for (int unsigned i = 0; i < limit; i++) begin
+    @(env.sys.mon_cb);
+    if (env.model.state == elb_chan_ref_model::INGRESS_ALIGNED &&
+        env.model.beat_index % BEATS_PER_GROUP == (beat + 1) % BEATS_PER_GROUP)
+      return;
+  end
+endtask
+
 // Every complete group has been sent on both ports
 task automatic chan_expect_all_sent(elb_chan_env env, string when);
   for (int n = 0; n < PORTS; n++) begin
@@ -115,36 +132,42 @@ task automatic chan_test_multitone_gaps(elb_chan_env env);
   env.signal.white_amplitude = 8;
   env.gap_percent = 25;
   env.gap_max = 4;
-  chan_push_groups(env, 30);
+  chan_push_groups(env, 60);
   env.finish();
 endtask
 
 task automatic chan_test_noise_ready(elb_chan_env env);
   chan_begin(env);
   env.signal.add_noise_band(0.0, 640.0, 4000.0, 48);
+  env.signal.white_amplitude = 64;
   env.gap_percent = 15;
   env.gap_max = 3;
   env.ready_mode[0] = elb_chan_env::READY_RANDOM;
   env.ready_percent[0] = 90;
   env.ready_mode[1] = elb_chan_env::READY_RANDOM;
   env.ready_percent[1] = 70;
-  chan_push_groups(env, 40);
+  chan_push_groups(env, 100);
   env.finish();
 endtask
 
-// Port 1 held off for long stretches: whole groups dropped there, port 0 untouched
+// One port held off for stretches of 10 to 90 cycles: whole groups dropped there, the other
+// port untouched. Many slots free within a few cycles of an admission.
 task automatic chan_test_ready_stalls(elb_chan_env env);
+  int unsigned port = $urandom_range(1);
   chan_begin(env);
-  env.signal.add_tone(5 * CHAN_SPACING_MHZ + 2.0, 3000.0);
-  env.signal.add_tone(22 * CHAN_SPACING_MHZ - 5.0, 3000.0);
-  env.ready_mode[1] = elb_chan_env::READY_STALLS;
-  env.stall_min[1] = 60;
-  env.stall_max[1] = 260;
-  env.stall_every[1] = 120;
-  chan_push_groups(env, 40);
+  env.signal.add_tone(5 * CHAN_SPACING_MHZ + 2.37, 3000.0);
+  env.signal.add_tone(22 * CHAN_SPACING_MHZ - 5.13, 3000.0);
+  env.signal.white_amplitude = 64;
+  env.ready_mode[port] = elb_chan_env::READY_STALLS;
+  env.stall_min[port] = 10;
+  env.stall_max[port] = 90;
+  env.stall_every[port] = 30;
+  chan_push_groups(env, 150);
   env.finish();
-  if (env.scoreboard.drops_low[1] == 0) env.fail("no group was dropped on port 1: the stalls missed");
-  if (env.scoreboard.drops_high[0] != 0) env.fail("port 0 dropped a group although always ready");
+  if (env.scoreboard.drops_low[port] == 0)
+    env.fail($sformatf("no group was dropped on port %0d: the stalls missed", port));
+  if (env.scoreboard.drops_high[1-port] != 0)
+    env.fail($sformatf("port %0d dropped a group although always ready", 1 - port));
 endtask
 
 // The input stops right after a group's last beat: the group leaves in the fixed time
@@ -221,12 +244,19 @@ task automatic chan_test_enable(elb_chan_env env);
   env.signal.add_tone(25 * CHAN_SPACING_MHZ - 1.0, 4000.0);
   env.gap_percent = 10;
   env.gap_max = 3;
-  chan_push_groups(env, 40);
+  env.signal.white_amplitude = 16;
+  chan_push_groups(env, 120);
   repeat (60) @(env.sys.mon_cb);
-  for (int i = 0; i < 6; i++) begin
-    repeat ($urandom_range(40, 5)) @(env.sys.mon_cb);
+  for (int i = 0; i < 12; i++) begin
+    // The clear completes within a few cycles of a group's first beat
+    chan_wait_beat(env, 13 + $urandom_range(2));
     env.write(REG_CONTROL, 32'h0);
-    repeat ($urandom_range(i % 2 ? 8 : 60, 1)) @(env.sys.mon_cb);
+    if (i % 3 == 0) begin
+      // Set again inside the same group: the block carries on
+      env.write(REG_CONTROL, 32'h1);
+      continue;
+    end
+    repeat ($urandom_range(60, 1)) @(env.sys.mon_cb);
     env.write(REG_CONTROL, 32'h1);
   end
   chan_push_groups(env, 4);
@@ -243,11 +273,14 @@ task automatic chan_test_realign(elb_chan_env env);
   env.stall_min[1] = 40;
   env.stall_max[1] = 120;
   env.stall_every[1] = 200;
-  chan_push_groups(env, 45);
+  env.signal.white_amplitude = 16;
+  chan_push_groups(env, 100);
   repeat (60) @(env.sys.mon_cb);
-  for (int i = 0; i < 6; i++) begin
-    repeat ($urandom_range(70, 10)) @(env.sys.mon_cb);
+  for (int i = 0; i < 10; i++) begin
+    if (i % 2 == 0) chan_wait_beat(env, 13 + $urandom_range(2));
+    else repeat ($urandom_range(70, 10)) @(env.sys.mon_cb);
     env.write(REG_CONTROL, 32'h3);
+    repeat ($urandom_range(40, 20)) @(env.sys.mon_cb);
   end
   env.finish();
 endtask
@@ -258,15 +291,21 @@ task automatic chan_test_mask_gain(elb_chan_env env);
   for (int c = 0; c < CHANNELS; c += 3) env.signal.add_tone(CHAN_SPACING_MHZ * c + 2.5, 700.0);
   env.gap_percent = 15;
   env.gap_max = 3;
-  chan_push_groups(env, 40);
+  env.signal.white_amplitude = 16;
+  chan_push_groups(env, 100);
   repeat (40) @(env.sys.mon_cb);
-  for (int i = 0; i < 40; i++) begin
+  for (int i = 0; i < 60; i++) begin
     int unsigned pick = $urandom_range(9);
+    longint unsigned admit_cycle;
+    longint unsigned target;
+    // A write takes about three cycles, so it completes near a + CONFIG_CYCLES
+    chan_wait_group(env, admit_cycle);
+    target = admit_cycle + CONFIG_CYCLES - 5 + $urandom_range(3);
+    while (env.cycle < target) @(env.sys.mon_cb);
     if (pick < 5) env.set_gain($urandom_range(CHANNELS - 1), 16'($urandom_range(16'h3000, 16'h0400)));
     else if (pick < 8) env.write(REG_CHAN_MASK, $urandom());
     else if (pick == 8) env.write(REG_CHAN_MASK, {16'hFFFF, 16'h0000});
     else env.write(REG_CHAN_MASK, 32'hFFFF_FFFF);
-    repeat ($urandom_range(12)) @(env.sys.mon_cb);
   end
   env.finish();
 endtask
@@ -442,9 +481,10 @@ task automatic chan_test_upset_ram(elb_chan_env env);
   env.ready_percent[0] = 80;
   env.ready_mode[1] = elb_chan_env::READY_RANDOM;
   env.ready_percent[1] = 90;
-  chan_push_groups(env, 30);
+  env.signal.white_amplitude = 16;
+  chan_push_groups(env, 60);
   repeat (80) @(env.sys.mon_cb);
-  for (int i = 0; i < 24 && sites.size() != 0; i++) begin
+  for (int i = 0; i < 48 && sites.size() != 0; i++) begin
     repeat ($urandom_range(20, 4)) @(env.sys.mon_cb);
     env.scoreboard.upset_cycles.push_back(env.cycle + 1);
     chan_upset_inject(sites[$urandom_range(sites.size() - 1)], 0, $urandom_range(64 * 32 - 1));
