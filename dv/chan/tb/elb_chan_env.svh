@@ -98,10 +98,9 @@ class elb_chan_env;
         model.width_faults;
   endfunction
 
-  // Pins idle, reset asserted
+  // Pins idle, reset high, so that start() can assert it with an edge
   function void init();
-    sys.rst_n = 1'b0;
-    sys.cb.rst_n <= 1'b0;
+    sys.rst_n = 1'b1;
     in.tvalid = 1'b0;
     in.tdata = '0;
     in.tuser = '0;
@@ -117,7 +116,11 @@ class elb_chan_env;
     apb.init();
   endfunction
 
+  // The reset is asserted 1 ns into the run: from a random initial state only a falling edge
+  // makes the flops take their reset values before the first clock edge
   task start();
+    #1;
+    sys.rst_n = 1'b0;
     model.trace = $test$plusargs("TRACE");
     scoreboard.latency_ref = LATENCY_CYCLES;
     fork
