@@ -9,6 +9,8 @@ rtl/elb_tmr_reg_mon.sv
 rtl/elb_ram_2p.sv
 rtl/chan/elb_chan_ingress.sv
 rtl/chan/elb_chan_pfb.sv
+rtl/chan/elb_chan_twiddle_round.sv
+rtl/chan/elb_chan_gain_round.sv
 rtl/chan/elb_chan_fft_butterfly.sv
 rtl/chan/elb_chan_fft_rotate.sv
 rtl/chan/elb_chan_fft_last.sv

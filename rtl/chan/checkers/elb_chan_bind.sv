@@ -73,5 +73,9 @@ bind elb_chan elb_chan_top_chk u_top_chk (
     .apb_pwrite   (apb_pwrite),
     .apb_paddr    (apb_paddr),
     .apb_pready   (apb_pready),
-    .apb_pslverr  (apb_pslverr)
+    .apb_pslverr  (apb_pslverr),
+    .compute_valid(ingress_pfb_compute_valid),
+    .compute_tag  (ingress_pfb_compute_tag),
+    .post_valid   (post_corner_valid),
+    .post_tag     (post_corner_tag[0])
 );

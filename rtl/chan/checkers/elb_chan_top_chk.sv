@@ -2,16 +2,20 @@
 module elb_chan_top_chk
   import elb_chan_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  run,
-    input logic                  s_axis_tready,
-    input logic                  apb_psel,
-    input logic                  apb_penable,
-    input logic                  apb_pwrite,
-    input logic [APB_ADDR_W-1:0] apb_paddr,
-    input logic                  apb_pready,
-    input logic                  apb_pslverr
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        run,
+    input logic                        s_axis_tready,
+    input logic                        apb_psel,
+    input logic                        apb_penable,
+    input logic                        apb_pwrite,
+    input logic       [APB_ADDR_W-1:0] apb_paddr,
+    input logic                        apb_pready,
+    input logic                        apb_pslverr,
+    input logic                        compute_valid,
+    input frame_tag_t                  compute_tag,
+    input logic                        post_valid,
+    input set_tag_t                    post_tag
 );
 
   logic clocked;
@@ -50,5 +54,19 @@ module elb_chan_top_chk
   assert property (@(posedge clk) disable iff (!run) apb_psel && apb_penable |-> !$isunknown(
       {apb_pready, apb_pslverr}
   ));
+
+  // The package's fixed cycle counts: the filter's request for a frame's second half comes one
+  // cycle after the frame's second beat, and set 0 of that frame reaches the corner turns
+  // ADMIT_CYCLES after the beat, set 1 one cycle later
+  property p_admit_cycles;
+    logic [FRAME_W-1:0] frame;
+    @(posedge clk) disable iff (!run) (compute_valid && compute_tag.half,
+    frame = compute_tag.frame
+    ) |-> ##(ADMIT_CYCLES-1) post_valid && !post_tag.set &&
+        post_tag.frame == frame ##1 post_valid && post_tag.set && post_tag.frame == frame;
+  endproperty
+
+  a_admit_cycles :
+  assert property (p_admit_cycles);
 
 endmodule
