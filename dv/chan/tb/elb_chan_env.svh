@@ -37,6 +37,7 @@ class elb_chan_env;
   // Time and checks
   longint unsigned cycle;
   bit in_reset;
+  int unsigned edges_since_reset;
   int unsigned failures_count;
   int unsigned protocol_errors;
   longint unsigned watchdog_cycles;
@@ -117,6 +118,7 @@ class elb_chan_env;
   endfunction
 
   task start();
+    model.trace = $test$plusargs("TRACE");
     scoreboard.latency_ref = LATENCY_CYCLES;
     fork
       monitor_loop();
@@ -235,8 +237,16 @@ class elb_chan_env;
       end
       if (in_reset) begin
         in_reset = 1'b0;
+        edges_since_reset = 0;
         model.reset(cycle);
         scoreboard.flush(cycle);
+      end
+      // The logic leaves reset on the second rising edge after rst_n rises, so the ports stay
+      // closed as sampled at the first two edges
+      if (edges_since_reset < 2) begin
+        edges_since_reset++;
+        check_in_reset();
+        continue;
       end
       if (cycle > watchdog_cycles) begin
         $display("TEST FAILED");
@@ -449,6 +459,10 @@ class elb_chan_env;
     if (status_value[STATUS_ALIGNED] != (model.state == elb_chan_ref_model::INGRESS_ALIGNED))
       fail($sformatf("STATUS aligned bit %0b, model state %s", status_value[STATUS_ALIGNED],
                      model.state.name()));
+    if (status_value[STATUS_HISTORY_FULL] !=
+        (model.state == elb_chan_ref_model::INGRESS_ALIGNED && model.beat_index >= HISTORY_BEATS))
+      fail($sformatf("STATUS history-full bit %0b, model %0d beats since the anchor",
+                     status_value[STATUS_HISTORY_FULL], model.beat_index));
     if (status_value[STATUS_SLOTS0_LSB+:3] != 0 || status_value[STATUS_SLOTS1_LSB+:3] != 0)
       fail($sformatf("STATUS shows slots in use after the outputs drained: 0x%08h", status_value));
     if (status_value[STATUS_ALARM_LSB+:ALARM_W] != value[ALARM_W-1:0])
