@@ -248,3 +248,15 @@ Synthesis
 synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
+
+The first full run took the whole top to 440,365 cells, 46,204 of them flops,
+and the 16 RAM macros, in 6.83 mm2. The 119 triplicated registers survive as
+357 copies of equal width. The timing report of synthesis (ideal clocks, wires
+by fan-out, before repair) had negative setup slack at the slow corner only in
+the filter bank, the FFT and the post stage, down to -2.36 ns, while its
+layout estimate met the clock with 0.51 ns to spare. No endpoint of the corner
+turns, the output buffers, the registers or the ports came within 0.3 ns of
+the clock. The fast corner met setup with 2.81 ns. Hold with ideal clocks and
+no wires was short by 0.41 ns (slow) and 0.14 ns (fast) at the RAM data inputs,
+which the layout's hold repair is expected to fix. No layout of the
+channelizer has been run yet.
