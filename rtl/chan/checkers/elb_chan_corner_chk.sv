@@ -75,7 +75,7 @@ module elb_chan_corner_chk
 
   a_writing_at_write_pointer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_q[write_slot] inside {SLOT_FREE, SLOT_WRITING} || writing == 0);
+      writing != 0 |-> slot_q[write_slot] == SLOT_WRITING);
 
   a_write_into_writing :
   assert property (@(posedge clk) disable iff (!rst_n) write_enable |=> slot_q[$past(
