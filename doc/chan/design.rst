@@ -175,10 +175,9 @@ out of synthesis as a carry chain 0.2 ns over the period at the slow corner.
 
 ``UPSETS`` counts the cycles in which any ``disagree`` output of the block is
 high. The OR of all of them is registered in ``u_upset_seen`` first, so a
-cycle of disagreement is counted one edge later. ``status`` and the
-``STATUS`` register are one flop register updated every cycle from the
-ingress levels, the corner turns' slot counts, ``CONTROL.ENABLE`` and the
-alarms.
+cycle of disagreement is counted one edge later. A read of ``STATUS``
+returns the current ingress levels, slot counts, ``CONTROL.ENABLE`` and
+alarms, and ``status`` is the same word registered one edge later.
 
 Protected state of the back end
 -------------------------------

@@ -178,7 +178,7 @@ module elb_chan_regs
       end
       WORD_STATUS: begin
         read_only  = 1'b1;
-        read_value = status_q;
+        read_value = status_d;
       end
       WORD_ALARM: begin
         field_mask = ALARM_FIELDS;
@@ -443,7 +443,7 @@ module elb_chan_regs
     );
   end
 
-  // Status word, also the status port
+  // Status word, and the status port one edge later
   always_comb begin
     status_d                                  = '0;
     status_d[STATUS_ENABLED]                  = enable_q;
