@@ -43,16 +43,18 @@ Latency
 Every stage after the filter's frame formation runs on its own valid, so the
 latencies add up. Take the cycle t in which a frame's second beat is accepted.
 The ingress hands the filter its compute request in t + 1 and the filter hands
-the FFT its second half in t + 3. The FFT's part 0 follows 11 cycles later, and
-the post stage sends set 0 of both ports in t + 21 and set 1 in t + 22. The
-corner turn writes set 1 and marks the slot full, reads the first channel in
-t + 23, and the output buffer shows the beat in t + 25. So a group's first
-beat has ``tvalid`` high 25 cycles after its last beat (the second beat of
-frame 7) is accepted, when the port is idle and ``tready`` is high. The same
-count gives the admission cycle, t + 21 for frame 0, and the post stage
-latches the gains and mask in t + 16. ``elb_chan_pkg`` holds the three
-figures as ``LATENCY_CYCLES``, ``ADMIT_CYCLES`` and ``CONFIG_CYCLES``, and they
-must follow any change of a unit's pipeline.
+the FFT its second half in t + 3. The FFT's part 0 follows 14 cycles later, in
+t + 17, and the post stage latches the gains and mask 5 cycles after that and
+sends set 0 of both ports in t + 29 and set 1 in t + 30. The corner turn writes
+set 1 and marks the slot full, reads the first channel in t + 31, and the
+output buffer shows the beat in t + 33. So a group's first beat has ``tvalid``
+high 33 cycles after its last beat (the second beat of frame 7) is accepted,
+when the port is idle and ``tready`` is high. For frame 0 the same count gives
+the admission cycle, t + 29, and the latch cycle, t + 22. ``elb_chan_pkg``
+holds the three figures as ``LATENCY_CYCLES``, ``ADMIT_CYCLES`` and
+``CONFIG_CYCLES``, and they must follow any change of a unit's pipeline. The
+top-level checker asserts ``ADMIT_CYCLES`` on every frame, so a change that
+is not carried into the package shows up in the first test.
 
 Corner turn
 -----------
@@ -173,10 +175,9 @@ out of synthesis as a carry chain 0.2 ns over the period at the slow corner.
 
 ``UPSETS`` counts the cycles in which any ``disagree`` output of the block is
 high. The OR of all of them is registered in ``u_upset_seen`` first, so a
-cycle of disagreement is counted one edge later. ``status`` and the
-``STATUS`` register are one flop register updated every cycle from the
-ingress levels, the corner turns' slot counts, ``CONTROL.ENABLE`` and the
-alarms.
+cycle of disagreement is counted one edge later. A read of ``STATUS``
+returns the current ingress levels, slot counts, ``CONTROL.ENABLE`` and
+alarms, and ``status`` is the same word registered one edge later.
 
 Protected state of the back end
 -------------------------------
@@ -246,3 +247,15 @@ Synthesis
 synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
+
+The first full run took the whole top to 440,365 cells, 46,204 of them flops,
+and the 16 RAM macros, in 6.83 mm2. The 119 triplicated registers survive as
+357 copies of equal width. The timing report of synthesis (ideal clocks, wires
+by fan-out, before repair) had negative setup slack at the slow corner only in
+the filter bank, the FFT and the post stage, down to -2.36 ns, while its
+layout estimate met the clock with 0.51 ns to spare. No endpoint of the corner
+turns, the output buffers, the registers or the ports came within 0.3 ns of
+the clock. The fast corner met setup with 2.81 ns. Hold with ideal clocks and
+no wires was short by 0.41 ns (slow) and 0.14 ns (fast) at the RAM data inputs,
+which the layout's hold repair is expected to fix. No layout of the
+channelizer has been run yet.
