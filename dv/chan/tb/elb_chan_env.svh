@@ -466,8 +466,10 @@ class elb_chan_env;
         (model.state == elb_chan_ref_model::INGRESS_ALIGNED && model.beat_index >= HISTORY_BEATS))
       fail($sformatf("STATUS history-full bit %0b, model %0d beats since the anchor",
                      status_value[STATUS_HISTORY_FULL], model.beat_index));
-    if (status_value[STATUS_SLOTS0_LSB+:3] != 0 || status_value[STATUS_SLOTS1_LSB+:3] != 0)
-      fail($sformatf("STATUS shows slots in use after the outputs drained: 0x%08h", status_value));
+    if (status_value[STATUS_SLOTS0_LSB+:3] != scoreboard.slots_held(0) ||
+        status_value[STATUS_SLOTS1_LSB+:3] != scoreboard.slots_held(1))
+      fail($sformatf("STATUS 0x%08h after the outputs drained, expected %0d and %0d slots in use",
+                     status_value, scoreboard.slots_held(0), scoreboard.slots_held(1)));
     if (status_value[STATUS_ALARM_LSB+:ALARM_W] != value[ALARM_W-1:0])
       fail($sformatf("STATUS alarm bits 0x%0h, ALARM 0x%0h", status_value[STATUS_ALARM_LSB+:ALARM_W],
                      value));

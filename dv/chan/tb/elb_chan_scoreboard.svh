@@ -422,6 +422,26 @@ class elb_chan_scoreboard;
     next_index[port]++;
   endfunction
 
+  // Slots that stay in use once a port has drained: the group being written, and a group
+  // discarded by a new anchor whose first frame has not reached the corner turn yet
+  function int unsigned slots_held(int unsigned port);
+    int unsigned count = 0;
+    foreach (model.groups[i]) begin
+      elb_chan_group group = model.groups[i];
+      elb_chan_config list[$];
+      bit masked = 1'b0;
+      if (!can_send(group)) continue;
+      model.candidates(group, list);
+      foreach (list[k]) masked |= port_mask_set(list[k], port);
+      if (!masked) continue;
+      if (!group.complete && !group.abandoned) count++;
+      else if (group.abandoned && !group.discard_known && fate[port].exists(group.id) &&
+               fate[port][group.id] == FATE_DISCARDED)
+        count++;
+    end
+    return count;
+  endfunction
+
   // After the input has stopped and the outputs have drained
   function void final_check(longint unsigned cycle);
     for (int n = 0; n < PORTS; n++) begin

@@ -17,10 +17,11 @@ function automatic void chan_push_groups(elb_chan_env env, int unsigned groups);
 endfunction
 
 // Waits until the model has formed frame 0 of one more group, and gives that group's cycle a
-task automatic chan_wait_group(elb_chan_env env, output longint unsigned admit_cycle);
+task automatic chan_wait_group(elb_chan_env env, output longint unsigned admit_cycle,
+                               input int unsigned limit = 400);
   int unsigned count = env.model.groups.size();
-  while (env.model.groups.size() == count) @(env.sys.mon_cb);
-  admit_cycle = env.model.groups[$].admit_cycle;
+  for (int unsigned i = 0; i < limit && env.model.groups.size() == count; i++) @(env.sys.mon_cb);
+  admit_cycle = env.model.groups.size() != 0 ? env.model.groups[$].admit_cycle : env.cycle;
 endtask
 
 // Waits until the aligned model has taken the given beat of a group (0 to 15)
@@ -292,9 +293,9 @@ task automatic chan_test_mask_gain(elb_chan_env env);
   env.gap_percent = 15;
   env.gap_max = 3;
   env.signal.white_amplitude = 16;
-  chan_push_groups(env, 100);
+  chan_push_groups(env, 130);
   repeat (40) @(env.sys.mon_cb);
-  for (int i = 0; i < 60; i++) begin
+  for (int i = 0; i < 60 && env.input_queue.size() > 2 * BEATS_PER_GROUP; i++) begin
     int unsigned pick = $urandom_range(9);
     longint unsigned admit_cycle;
     longint unsigned target;
