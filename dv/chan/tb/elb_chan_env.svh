@@ -43,6 +43,8 @@ class elb_chan_env;
   longint unsigned watchdog_cycles;
   longint unsigned last_output_cycle;
   longint unsigned last_input_cycle;
+  bit status_pending;
+  bit [31:0] status_read;
   bit hold_valid[PORTS];
   elb_chan_beat_t held_beat[PORTS];
 
@@ -265,6 +267,12 @@ class elb_chan_env;
         $error("cycle %0d: s_axis_tready low out of reset", cycle);
       end
 
+      // The status port shows the word of a STATUS read one edge later
+      if (status_pending && sys.mon_cb.status !== status_read)
+        fail($sformatf("cycle %0d: status port 0x%08h, STATUS read one edge before 0x%08h", cycle,
+                       sys.mon_cb.status, status_read));
+      status_pending = 1'b0;
+
       if (apb_vif.mon_cb.psel === 1'b1 && apb_vif.mon_cb.penable === 1'b1 &&
           apb_vif.mon_cb.pready === 1'b1) begin
         check_apb(apb_vif.mon_cb.pwrite, apb_vif.mon_cb.paddr, apb_vif.mon_cb.pwdata,
@@ -304,6 +312,10 @@ class elb_chan_env;
       bit [APB_ADDR_W-1:0] word = {addr[APB_ADDR_W-1:2], 2'b00};
       elb_chan_ref_model::reg_fields(addr, mapped, writable, fields);
       expected_error = !mapped;
+      if (word == REG_STATUS) begin
+        status_pending = 1'b1;
+        status_read = rdata;
+      end
       if (!mapped && rdata != 0)
         fail($sformatf("cycle %0d: read of unmapped 0x%03h returns 0x%08h, not 0", cycle, addr, rdata));
       // Configuration words change only by writes, so every read of them is checked
@@ -450,12 +462,7 @@ class elb_chan_env;
       fail($sformatf("alarm_irq %0b with ALARM 0x%0h and ALARM_MASK 0x%0h", sys.mon_cb.alarm_irq,
                      value, model.alarm_mask));
 
-    // Status: quiet, so the register and the port agree
     read(REG_STATUS, status_value);
-    @(sys.mon_cb);
-    @(sys.mon_cb);
-    if (sys.mon_cb.status !== status_value)
-      fail($sformatf("status port 0x%08h, STATUS register 0x%08h", sys.mon_cb.status, status_value));
     if (status_value[STATUS_ENABLED] != model.enable)
       fail($sformatf("STATUS enabled bit %0b, CONTROL.ENABLE %0b", status_value[STATUS_ENABLED],
                      model.enable));

@@ -74,7 +74,8 @@ class elb_chan_framer;
     MARK_MISSING,
     MARK_LAST_MISSING,
     MARK_LAST_EXTRA,
-    MARK_BREAK
+    MARK_BREAK,
+    MARK_BREAK_LAST
   } mark_e;
 
   int unsigned block_len;
@@ -105,10 +106,11 @@ class elb_chan_framer;
       MARK_MISSING: user[USER_START] = 1'b0;
       MARK_LAST_MISSING: last = 1'b0;
       MARK_LAST_EXTRA: last = 1'b1;
-      MARK_BREAK: begin
+      MARK_BREAK, MARK_BREAK_LAST: begin
         user = '1;
         position = 0;
-        last = (length == 1);
+        // A misplaced end on a break is no alignment error
+        last = (mark == MARK_BREAK_LAST) ? (length != 1) : (length == 1);
       end
       default: ;
     endcase

@@ -34,6 +34,16 @@ task automatic chan_wait_beat(elb_chan_env env, int unsigned beat, int unsigned 
   end
 endtask
 
+// Reads STATUS now and then while the input runs; the monitor checks the status port against
+// every read
+task automatic chan_poll_status(elb_chan_env env);
+  bit [31:0] value;
+  while (env.input_queue.size() > BEATS_PER_GROUP) begin
+    repeat ($urandom_range(40, 5)) @(env.sys.mon_cb);
+    env.read(REG_STATUS, value);
+  end
+endtask
+
 // Every complete group has been sent on both ports
 task automatic chan_expect_all_sent(elb_chan_env env, string when);
   for (int n = 0; n < PORTS; n++) begin
@@ -148,6 +158,7 @@ task automatic chan_test_noise_ready(elb_chan_env env);
   env.ready_mode[1] = elb_chan_env::READY_RANDOM;
   env.ready_percent[1] = 70;
   chan_push_groups(env, 100);
+  chan_poll_status(env);
   env.finish();
 endtask
 
@@ -164,6 +175,7 @@ task automatic chan_test_ready_stalls(elb_chan_env env);
   env.stall_max[port] = 90;
   env.stall_every[port] = 30;
   chan_push_groups(env, 150);
+  chan_poll_status(env);
   env.finish();
   if (env.scoreboard.drops_low[port] == 0)
     env.fail($sformatf("no group was dropped on port %0d: the stalls missed", port));
@@ -232,9 +244,17 @@ task automatic chan_test_breaks(elb_chan_env env);
     int unsigned lead = (i == 2) ? (BEATS_PER_GROUP - env.framer.position) % BEATS_PER_GROUP :
         1 + $urandom_range(13);
     env.push_beats(lead);
-    env.push_beat(elb_chan_framer::MARK_BREAK);
+    env.push_beat(i == 4 ? elb_chan_framer::MARK_BREAK_LAST : elb_chan_framer::MARK_BREAK);
     chan_push_groups(env, 3);
   end
+
+  // A break while the block waits for an anchor after REALIGN is the anchor and is counted
+  env.wait_input_done();
+  repeat (LATENCY_LIMIT + 20) @(env.sys.mon_cb);
+  env.write(REG_CONTROL, 32'h3);
+  env.push_beats(5);
+  env.push_beat(elb_chan_framer::MARK_BREAK);
+  chan_push_groups(env, 3);
   env.finish();
 endtask
 
