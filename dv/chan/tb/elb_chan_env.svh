@@ -237,7 +237,9 @@ class elb_chan_env;
           scoreboard.flush(cycle);
           foreach (hold_valid[n]) hold_valid[n] = 1'b0;
         end
-        check_in_reset();
+        // From a random initial state a reset net that starts low never falls, so a flop behind
+        // it takes its reset value only at the first clock edge
+        if (cycle > 1) check_in_reset();
         continue;
       end
       if (in_reset) begin

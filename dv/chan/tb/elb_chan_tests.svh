@@ -534,6 +534,14 @@ task automatic chan_test_block_len(elb_chan_env env);
     chan_push_groups(env, 5);
     env.push_beats($urandom_range(7));
   end
+
+  // A shorter length written while aligned runs on from the count as it stands
+  env.push_beats(32 + (3 + $urandom_range(8) + 32 - env.framer.position) % 32);
+  env.wait_input_done();
+  repeat (5) @(env.sys.mon_cb);
+  env.write(REG_BLOCK_LEN, 16);
+  env.framer.block_len = 16;
+  chan_push_groups(env, 5);
   env.finish();
 endtask
 
