@@ -33,6 +33,7 @@ class elb_chan_env;
   int unsigned stall_min[PORTS];
   int unsigned stall_max[PORTS];
   int unsigned stall_every[PORTS];
+  bit ready_hold[PORTS];
 
   // Time and checks
   longint unsigned cycle;
@@ -78,6 +79,7 @@ class elb_chan_env;
       stall_min[n] = 0;
       stall_max[n] = 0;
       stall_every[n] = 0;
+      ready_hold[n] = 1'b0;
     end
     cycle = 0;
     in_reset = 1'b1;
@@ -204,6 +206,10 @@ class elb_chan_env;
     int unsigned stall_left = 0;
     forever begin
       @(out[port].cb);
+      if (ready_hold[port]) begin
+        out[port].cb.tready <= 1'b0;
+        continue;
+      end
       case (ready_mode[port])
         READY_RANDOM: out[port].cb.tready <= ($urandom_range(99) < ready_percent[port]);
         READY_STALLS: begin

@@ -183,6 +183,37 @@ task automatic chan_test_ready_stalls(elb_chan_env env);
     env.fail($sformatf("port %0d dropped a group although always ready", 1 - port));
 endtask
 
+// The specification's stall budget: with the input back to back and all channels enabled, a
+// port held off for that many cycles loses no group, whatever the phase of the stall against
+// the groups. The length comes from +STALL (default 32).
+task automatic chan_test_stall_budget(elb_chan_env env);
+  int unsigned stall = 32;
+  int unsigned port = $urandom_range(1);
+  void'($value$plusargs("STALL=%d", stall));
+  chan_begin(env);
+  env.signal.add_noise_band(0.0, 640.0, 3000.0);
+  env.signal.white_amplitude = 16;
+  // One stall per burst of back-to-back input, the port drained in between. Phase 0 is the
+  // cycle in which the port takes a group's first beat.
+  for (int phase = 0; phase < BEATS_PER_GROUP; phase++) begin
+    chan_push_groups(env, 12);
+    repeat (4 * BEATS_PER_GROUP) @(env.sys.mon_cb);
+    while (!(env.out[port].mon_cb.tvalid === 1'b1 && env.out[port].mon_cb.tuser === 1'b1 &&
+             env.out[port].mon_cb.tready === 1'b1))
+      @(env.sys.mon_cb);
+    repeat (phase) @(env.out[port].cb);
+    env.ready_hold[port] = 1'b1;
+    repeat (stall) @(env.out[port].cb);
+    env.ready_hold[port] = 1'b0;
+    env.wait_input_done();
+    repeat (LATENCY_LIMIT + 6 * BEATS_PER_GROUP) @(env.sys.mon_cb);
+  end
+  env.finish();
+  if (env.scoreboard.drops_high[port] != 0)
+    env.fail($sformatf("port %0d lost %0d groups to single stalls of %0d cycles", port,
+                       env.scoreboard.drops_high[port], stall));
+endtask
+
 // The input stops right after a group's last beat: the group leaves in the fixed time
 task automatic chan_test_input_stop(elb_chan_env env);
   chan_begin(env);
@@ -567,6 +598,7 @@ task automatic chan_run_test(string name, elb_chan_env env, output bit known);
     "chan_noise_ready": chan_test_noise_ready(env);
     "chan_ready_stalls": chan_test_ready_stalls(env);
     "chan_input_stop": chan_test_input_stop(env);
+    "chan_stall_budget": chan_test_stall_budget(env);
     "chan_align_errors": chan_test_align_errors(env);
     "chan_breaks": chan_test_breaks(env);
     "chan_enable": chan_test_enable(env);
