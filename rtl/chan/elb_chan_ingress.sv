@@ -5,6 +5,7 @@
 // block position counter checks tuser[0] and tlast against the programmed block length, and a
 // beat-in-group counter numbers the frames. Every beat accepted while aligned asks the filter
 // for one pass: the frame's first beat for branches 32 to 63, its second for branches 0 to 31.
+// The enable is looked at only on the first beat of a group, where a clear enable stops us.
 module elb_chan_ingress
   import elb_chan_pkg::*;
 (
@@ -38,8 +39,7 @@ module elb_chan_ingress
   typedef enum logic [1:0] {
     INGRESS_IDLE    = 2'd0,
     INGRESS_WAIT    = 2'd1,
-    INGRESS_ALIGNED = 2'd2,
-    INGRESS_DRAIN   = 2'd3
+    INGRESS_ALIGNED = 2'd2
   } ingress_state_e;
 
   typedef struct packed {
@@ -72,11 +72,13 @@ module elb_chan_ingress
   logic                                         accept;
   logic                                         mark_start;
   logic                                         mark_break;
+  logic                                         stop;
   logic                                         in_block;
   logic                                         checking;
   logic                                         at_first;
   logic                                         at_last;
-  logic                                         anchor_last;
+  logic            [           BLOCK_LEN_W-1:0] last_position;
+  logic            [           BLOCK_LEN_W-1:0] beat_position;
   logic                                         start_early;
   logic                                         start_missing;
   logic                                         last_wrong;
@@ -101,38 +103,35 @@ module elb_chan_ingress
   assign mark_break = mark_start && s_axis_tuser[USER_BREAK];
 
   // Mode for this cycle's beat. A realign request and a change of enable act on the beat of
-  // the same cycle, so a request never lets one more beat through in the old mode.
+  // the same cycle, which is the first cycle the new register value is in force.
   always_comb begin
     mode = state_q;
-    if (regs_ingress_realign) begin
-      mode = regs_ingress_enable ? INGRESS_WAIT : INGRESS_IDLE;
-    end else begin
-      case (state_q)
-        INGRESS_IDLE, INGRESS_WAIT: begin
-          mode = regs_ingress_enable ? INGRESS_WAIT : INGRESS_IDLE;
-        end
-        INGRESS_ALIGNED: begin
-          if (!regs_ingress_enable) begin
-            mode = (count_q == '0) ? INGRESS_IDLE : INGRESS_DRAIN;
-          end
-        end
-        INGRESS_DRAIN: begin
-          mode = INGRESS_DRAIN;
-        end
-        default: begin
-          mode = INGRESS_IDLE;
-        end
-      endcase
+    if (regs_ingress_realign && (state_q != INGRESS_IDLE)) begin
+      mode = INGRESS_WAIT;
     end
+    case (mode)
+      INGRESS_IDLE, INGRESS_WAIT: begin
+        mode = regs_ingress_enable ? INGRESS_WAIT : INGRESS_IDLE;
+      end
+      INGRESS_ALIGNED: begin
+        mode = INGRESS_ALIGNED;
+      end
+      default: begin
+        mode = INGRESS_IDLE;
+      end
+    endcase
   end
 
-  assign in_block = (mode == INGRESS_ALIGNED) || (mode == INGRESS_DRAIN);
+  // A clear enable on the first beat of a group stops us there, and that beat is ignored
+  assign stop = accept && (mode == INGRESS_ALIGNED) && !regs_ingress_enable && (count_q == '0);
+  assign in_block = (mode == INGRESS_ALIGNED) && !stop;
 
-  // Block checks
-  assign checking = in_block && (regs_ingress_block_len != '0);
+  // Block checks. The position wraps where it equals the length less one, so after a shorter length is
+  // written past it, it runs on to the end of its range first.
+  assign last_position = regs_ingress_block_len - BLOCK_LEN_W'(1);
   assign at_first = position_q == '0;
-  assign at_last = ({1'b0, position_q} + (BLOCK_LEN_W + 1)'(1)) >= {1'b0, regs_ingress_block_len};
-  assign anchor_last = regs_ingress_block_len <= BLOCK_LEN_W'(1);
+  assign at_last = position_q == last_position;
+  assign checking = in_block && (regs_ingress_block_len != '0);
 
   assign start_early = checking && mark_start && !mark_break && !at_first;
   assign start_missing = checking && !mark_start && at_first;
@@ -153,13 +152,8 @@ module elb_chan_ingress
 
   assign count_d = beat_count + BEAT_COUNT_W'(1);
 
-  always_comb begin
-    if (anchor) begin
-      position_d = anchor_last ? '0 : BLOCK_LEN_W'(1);
-    end else begin
-      position_d = at_last ? '0 : position_q + BLOCK_LEN_W'(1);
-    end
-  end
+  assign beat_position = anchor ? '0 : position_q;
+  assign position_d = (beat_position == last_position) ? '0 : beat_position + BLOCK_LEN_W'(1);
 
   // Frame tag of this beat's pass
   assign compute_tag_d.half = beat_count[HALF_BIT];
@@ -172,10 +166,10 @@ module elb_chan_ingress
   // State after this beat
   always_comb begin
     state_d = mode;
-    if (anchor) begin
-      state_d = (mode == INGRESS_DRAIN) ? INGRESS_DRAIN : INGRESS_ALIGNED;
-    end else if (accept && (mode == INGRESS_DRAIN) && (count_q == COUNT_LAST)) begin
-      state_d = regs_ingress_enable ? INGRESS_WAIT : INGRESS_IDLE;
+    if (stop) begin
+      state_d = INGRESS_IDLE;
+    end else if (anchor) begin
+      state_d = INGRESS_ALIGNED;
     end
   end
 
@@ -280,7 +274,7 @@ module elb_chan_ingress
 
   assign ingress_regs_align_error = events_q.align_error;
   assign ingress_regs_break = events_q.break_mark;
-  assign ingress_regs_aligned = (state_q == INGRESS_ALIGNED) || (state_q == INGRESS_DRAIN);
+  assign ingress_regs_aligned = state_q == INGRESS_ALIGNED;
   assign ingress_regs_history_full = history_q;
 
   assign ingress_disagree = |disagree;

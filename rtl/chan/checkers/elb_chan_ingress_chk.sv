@@ -39,8 +39,11 @@ module elb_chan_ingress_chk
   logic                         seen_break_q;
   logic                         seen_last_q;
   logic       [BLOCK_LEN_W-1:0] seen_len_q;
-  logic                         seen_in_block_q;
-  logic                         seen_idle_q;
+  logic                         seen_aligned_q;
+  logic                         seen_enable_q;
+  logic                         seen_realign_q;
+  logic                         seen_in_block;
+  logic                         seen_idle;
 
   // Own block position and the last pass
   logic       [BLOCK_LEN_W-1:0] position_q;
@@ -58,25 +61,30 @@ module elb_chan_ingress_chk
   assign active = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
   assign accept = s_axis_tvalid && s_axis_tready;
 
+  assign seen_in_block = seen_aligned_q && seen_enable_q && !seen_realign_q;
+  assign seen_idle = !seen_aligned_q && !seen_enable_q;
+
   assign anchor_tag = ingress_pfb_compute_valid && (ingress_pfb_compute_tag == ANCHOR_TAG);
 
   always_ff @(posedge clk) begin
     if (!active) begin
-      seen_accept_q   <= 1'b0;
-      seen_start_q    <= 1'b0;
-      seen_break_q    <= 1'b0;
-      seen_last_q     <= 1'b0;
-      seen_len_q      <= '0;
-      seen_in_block_q <= 1'b0;
-      seen_idle_q     <= 1'b0;
+      seen_accept_q  <= 1'b0;
+      seen_start_q   <= 1'b0;
+      seen_break_q   <= 1'b0;
+      seen_last_q    <= 1'b0;
+      seen_len_q     <= '0;
+      seen_aligned_q <= 1'b0;
+      seen_enable_q  <= 1'b0;
+      seen_realign_q <= 1'b0;
     end else begin
-      seen_accept_q   <= accept;
-      seen_start_q    <= s_axis_tuser[USER_START];
-      seen_break_q    <= s_axis_tuser[USER_START] && s_axis_tuser[USER_BREAK];
-      seen_last_q     <= s_axis_tlast;
-      seen_len_q      <= regs_ingress_block_len;
-      seen_in_block_q <= ingress_regs_aligned && regs_ingress_enable && !regs_ingress_realign;
-      seen_idle_q     <= !ingress_regs_aligned && !regs_ingress_enable;
+      seen_accept_q  <= accept;
+      seen_start_q   <= s_axis_tuser[USER_START];
+      seen_break_q   <= s_axis_tuser[USER_START] && s_axis_tuser[USER_BREAK];
+      seen_last_q    <= s_axis_tlast;
+      seen_len_q     <= regs_ingress_block_len;
+      seen_aligned_q <= ingress_regs_aligned;
+      seen_enable_q  <= regs_ingress_enable;
+      seen_realign_q <= regs_ingress_realign;
     end
   end
 
@@ -87,7 +95,7 @@ module elb_chan_ingress_chk
       tracking_q <= 1'b0;
     end else begin
       if (anchor_tag) begin
-        position_q <= (seen_len_q <= BLOCK_LEN_W'(1)) ? '0 : BLOCK_LEN_W'(1);
+        position_q <= (seen_len_q == BLOCK_LEN_W'(1)) ? '0 : BLOCK_LEN_W'(1);
       end else if (ingress_pfb_compute_valid) begin
         position_q <= at_last ? '0 : position_q + BLOCK_LEN_W'(1);
       end
@@ -110,9 +118,9 @@ module elb_chan_ingress_chk
   end
 
   assign at_first = position_q == '0;
-  assign at_last = ({1'b0, position_q} + (BLOCK_LEN_W + 1)'(1)) >= {1'b0, seen_len_q};
+  assign at_last = position_q == seen_len_q - BLOCK_LEN_W'(1);
 
-  assign checked_beat = seen_accept_q && seen_in_block_q && tracking_q && (seen_len_q != '0);
+  assign checked_beat = seen_accept_q && seen_in_block && tracking_q && (seen_len_q != '0);
   assign expect_error = !seen_break_q && ((seen_start_q != at_first) || (seen_last_q != at_last));
   assign expect_anchor = seen_break_q || (seen_start_q && !at_first);
 
@@ -166,11 +174,17 @@ module elb_chan_ingress_chk
   assert property (@(posedge clk) disable iff (!active) ingress_regs_break |-> anchor_tag);
 
   a_no_pass_when_idle :
-  assert property (@(posedge clk) disable iff (!active) seen_idle_q |-> !ingress_pfb_compute_valid);
+  assert property (@(posedge clk) disable iff (!active) seen_idle |-> !ingress_pfb_compute_valid);
+
+  a_ignored_beat_stops :
+  assert property (@(posedge clk) disable iff (!active)
+      seen_accept_q && seen_aligned_q && !seen_realign_q && !ingress_pfb_compute_valid
+      |-> !seen_enable_q && !ingress_regs_aligned && !ingress_regs_align_error
+          && !ingress_regs_break);
 
   a_aligned_beat_passes :
   assert property (@(posedge clk) disable iff (!active)
-      seen_accept_q && seen_in_block_q |-> ingress_pfb_compute_valid);
+      seen_accept_q && seen_in_block |-> ingress_pfb_compute_valid);
 
   // Frame numbering: half 0 then half 1 of the same frame, frames in order from the anchor
   a_second_half_follows_first :
@@ -203,7 +217,7 @@ module elb_chan_ingress_chk
   // An aligned beat re-anchors only on a break or a misplaced start
   a_anchor_in_block_has_cause :
   assert property (@(posedge clk) disable iff (!active)
-      anchor_tag && seen_in_block_q |-> ingress_regs_break || ingress_regs_align_error);
+      anchor_tag && seen_in_block |-> ingress_regs_break || ingress_regs_align_error);
 
   // Block checks against the own position
   a_error_as_predicted :
