@@ -14,6 +14,7 @@ bind elb_chan_pfb elb_chan_pfb_chk #(
     .pfb_fft_points           (pfb_fft_points),
     .pfb_fft_tag              (pfb_fft_tag),
     .pfb_disagree             (pfb_disagree),
-    .select_half_q            (select_half_q),
+    .select_second_q          (select_second_q),
+    .select_first_q           (select_first_q),
     .history_q                (history_q)
 );

@@ -3,24 +3,26 @@ module elb_chan_pfb_chk
   import elb_chan_pkg::*;
 #(
     parameter int unsigned PASS_BRANCHES = BRANCHES / BEATS_PER_FRAME,
-    parameter int unsigned HISTORY_SLOTS = HISTORY_BEATS
+    parameter int unsigned HISTORY_SLOTS = HISTORY_BEATS,
+    parameter int unsigned MULTIPLIERS   = PASS_BRANCHES * TAPS_PER_BRANCH
 ) (
-    input logic                                          clk,
-    input logic       [                 2:0]             rst_n,
-    input logic                                          ingress_pfb_beat_valid,
-    input logic       [          BEAT_W-1:0]             ingress_pfb_beat_data,
-    input logic                                          ingress_pfb_beat_half,
-    input logic                                          ingress_pfb_compute_valid,
-    input frame_tag_t                                    ingress_pfb_compute_tag,
-    input logic                                          pfb_fft_valid,
-    input cdata_t     [POINTS_PER_CYCLE-1:0]             pfb_fft_points,
-    input frame_tag_t                                    pfb_fft_tag,
-    input logic                                          pfb_disagree,
-    input logic       [   PASS_BRANCHES-1:0]             select_half_q,
-    input logic       [   HISTORY_SLOTS-1:0][BEAT_W-1:0] history_q
+    input logic                                              clk,
+    input logic       [                     2:0]             rst_n,
+    input logic                                              ingress_pfb_beat_valid,
+    input logic       [              BEAT_W-1:0]             ingress_pfb_beat_data,
+    input logic                                              ingress_pfb_beat_half,
+    input logic                                              ingress_pfb_compute_valid,
+    input frame_tag_t                                        ingress_pfb_compute_tag,
+    input logic                                              pfb_fft_valid,
+    input cdata_t     [    POINTS_PER_CYCLE-1:0]             pfb_fft_points,
+    input frame_tag_t                                        pfb_fft_tag,
+    input logic                                              pfb_disagree,
+    input logic       [MULTIPLIERS*SAMPLE_W-1:0]             select_second_q,
+    input logic       [MULTIPLIERS*SAMPLE_W-1:0]             select_first_q,
+    input logic       [       HISTORY_SLOTS-1:0][BEAT_W-1:0] history_q
 );
 
-  localparam int unsigned PASS_CYCLES = 2;
+  localparam int unsigned PASS_CYCLES = 3;
 
   logic active;
 
@@ -38,16 +40,16 @@ module elb_chan_pfb_chk
       ingress_pfb_beat_data
   ));
 
-  a_select_takes_half :
-  assert property (@(posedge clk) disable iff (!active)
-      ingress_pfb_beat_valid |=> select_half_q == {PASS_BRANCHES{$past(
+  // Only the sample of the used coefficient is loaded
+  a_select_zeroes_unused :
+  assert property (@(posedge clk) disable iff (!active) ingress_pfb_beat_valid |=> $past(
       ingress_pfb_beat_half
-  )}});
+  ) ? (select_first_q == '0) : (select_second_q == '0));
 
-  // The local select copies agree with the voted half of the pass
-  a_select_matches_tag :
+  a_select_holds_pass_half :
   assert property (@(posedge clk) disable iff (!active)
-      ingress_pfb_compute_valid |-> select_half_q == {PASS_BRANCHES{ingress_pfb_compute_tag.half}});
+      ingress_pfb_compute_valid |-> ingress_pfb_compute_tag.half ? (select_first_q == '0)
+                                                                 : (select_second_q == '0));
 
   // Every pass leaves a fixed number of cycles after its request, with its tag
   a_pass_leaves :
