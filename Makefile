@@ -20,24 +20,34 @@ TB_TOP := tb_elb_tiadc
 TESTS ?= dv/tests
 TOP_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(TESTS)/*.list)))
 
+# The channelizer's bench and lists; its list lines carry the variant word chan
+CHAN_TB_FILES ?= dv/chan/tb/tb.f
+CHAN_TB_TOP := tb_elb_chan
+CHAN_TESTS ?= dv/chan/tests
+CHAN_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(CHAN_TESTS)/*.list)))
+
 empty :=
 space := $(empty) $(empty)
 comma := ,
 
 include tools/tools.mk
 include syn/synth.mk
+include syn/chan/synth.mk
 include dv/perf.mk
+include dv/chan/float.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 
-.PHONY: ci lint elab test coverage synth pnr drc gls equiv mutant mutant-equiv mutants mutant-proofs tools-check clean
+.PHONY: ci lint elab test coverage synth synth-chan pnr drc gls equiv mutant mutant-equiv mutants mutant-proofs tools-check clean
 
 # Lint: Verilator and slang on each shipped top, waivers in rtl/lint/, then the testbench for errors
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
              $(BUILD)/lint/slang-tb.log
+LINT_LOGS += $(BUILD)/lint/verilator-chan.log $(BUILD)/lint/slang-chan.log
 
 lint: $(LINT_LOGS)
 	python3 sw/check_header.py
+	python3 sw/chan/check_header.py
 	@echo "lint passed: $(notdir $^)"
 
 $(BUILD)/lint/verilator-%.log: FORCE
@@ -50,12 +60,24 @@ $(BUILD)/lint/slang-%.log: FORCE
 	slang -f rtl/lint/slang.f -Werror -f rtl/elb_tiadc_$*.f $(MACRO_MODELS) \
 	  --top elb_tiadc_$* > $@ 2>&1 || { cat $@; exit 1; }
 
+# The channelizer has its own file list and waivers (rtl/chan/lint/)
+$(BUILD)/lint/verilator-chan.log: FORCE
+	@mkdir -p $(@D)
+	verilator --lint-only -Wall rtl/chan/lint/verilator.vlt -f $(CHAN_FILELIST) $(MACRO_MODELS) \
+	  --top-module $(CHAN_TOP) > $@ 2>&1 || { cat $@; exit 1; }
+
+$(BUILD)/lint/slang-chan.log: FORCE
+	@mkdir -p $(@D)
+	slang -f rtl/chan/lint/slang.f -Werror -f $(CHAN_FILELIST) $(MACRO_MODELS) \
+	  --top $(CHAN_TOP) > $@ 2>&1 || { cat $@; exit 1; }
+
 $(BUILD)/lint/slang-tb.log: FORCE
 	@mkdir -p $(@D)
 	slang --timescale 1ns/1ps -f $(TB_FILES) --top $(TB_TOP) > $@ 2>&1 || { cat $@; exit 1; }
 
 # Elaboration by synthesis with the chip rules
 ELAB_LOGS := $(VARIANTS:%=$(BUILD)/elab/%.log)
+ELAB_LOGS += $(BUILD)/elab/chan.log
 
 elab: $(ELAB_LOGS)
 	@echo "elab passed: $(notdir $^)"
@@ -63,6 +85,11 @@ elab: $(ELAB_LOGS)
 $(BUILD)/elab/%.log: FORCE
 	@mkdir -p $(@D)
 	$(ELAB_RUN) --top elb_tiadc_$* -f rtl/elb_tiadc_$*.f > $@ 2>&1 || { cat $@; exit 1; }
+	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
+
+$(BUILD)/elab/chan.log: FORCE
+	@mkdir -p $(@D)
+	$(ELAB_RUN) --top $(CHAN_TOP) -f $(CHAN_FILELIST) > $@ 2>&1 || { cat $@; exit 1; }
 	@if grep -E '$(ELAB_FAIL_RE)' $@; then exit 1; fi
 
 # Tests: the simulator runs the top-level lists, and Verilator runs them
@@ -79,11 +106,14 @@ VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +
 VERILATOR_FAIL_RE = %(Error|Fatal)
 VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
-TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list
+TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list \
+  --known $(CHAN_TESTS)/known_issues.list
 VERILATOR_BUILD_TIMEOUT ?= 3600
 # The long robust runs take several times longer in Verilator than in the simulator
 VERILATOR_TEST_TIMEOUT ?= 900
 TOP_BENCH = top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS)))
+CHAN_BENCH = chan,$(CHAN_TB_TOP),$(CHAN_TB_FILES),$(subst $(space),$(comma),$(strip $(CHAN_LISTS)))
+BENCHES = $(if $(TOP_LISTS),--bench $(TOP_BENCH)) $(if $(CHAN_LISTS),--bench $(CHAN_BENCH))
 TEST_SIM_DIR := $(BUILD)/test/sim
 TEST_VERILATOR_DIR := $(BUILD)/test/verilator
 
@@ -93,17 +123,17 @@ test: test-sim test-verilator
 	@$(RUN_TESTS) summary $(TEST_SIM_DIR) $(TEST_VERILATOR_DIR)
 
 test-sim:
-	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) --bench $(TOP_BENCH) \
+	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) $(BENCHES) \
 	  --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
 
 test-verilator:
 	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --timeout $(VERILATOR_TEST_TIMEOUT) \
-	  --bench $(TOP_BENCH) --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
+	  $(BENCHES) --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
 	  --fail-re '$(VERILATOR_FAIL_RE)' || true
 
 # Line and branch coverage of the RTL and the cover points of rtl/checkers/elb_cover_chk.sv,
 # from the data of the last Verilator half of make test (run here first if there is none). The
-# data files are merged and annotated, and dv/coverage_summary.py checks the figures against the
+# data files of Elbeuf-TIADC's bench (top-*) are merged and annotated, and dv/coverage_summary.py checks the figures against the
 # tool's own summary and fails under COVERAGE_MIN percent or on a cover point never hit.
 COV_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
@@ -112,7 +142,7 @@ COVER_CHECKER := rtl/checkers/elb_cover_chk.sv
 coverage:
 	@test -f $(TEST_VERILATOR_DIR)/results.tsv || $(MAKE) --no-print-directory test-verilator
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
-	verilator_coverage --write $(COV_DIR)/merged.dat $(TEST_VERILATOR_DIR)/*/*.dat
+	verilator_coverage --write $(COV_DIR)/merged.dat $(TEST_VERILATOR_DIR)/top-*/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotate $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
 	verilator_coverage --report summary $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt
 	python3 dv/coverage_summary.py $(COV_DIR)/merged.dat --rtl rtl/elb_tiadc_gos.f,rtl/elb_tiadc_go.f \
@@ -163,6 +193,39 @@ $(BUILD)/synth/%/corners.txt: $(BUILD)/synth/%/tmr.txt syn/hold_corners.tcl tool
 	$(TIMING_VARIANT) TIMING_SLOW_LIBS="$(TIMING_SLOW_LIBS)" TIMING_FAST_LIBS="$(TIMING_FAST_LIBS)" \
 	  $(HOLD_CORNERS_RUN) > $(@D)/hold.log 2>&1 || { tail -20 $(@D)/hold.log; exit 1; }
 	@test $$(grep -c ' worst slack ' $@.tmp) = 8 || { echo "$@: expected 8 slack lines"; cat $@.tmp; exit 1; }
+	mv $@.tmp $@
+
+# Synthesis of the channelizer (make synth-chan), with the settings of make synth and its own top,
+# file list, constraints and clock, then the same TMR count and timing at both corners
+CHAN_SYN_INPUTS := $(wildcard rtl/*.sv rtl/chan/*.sv rtl/chan/*.f) $(CHAN_SDC) syn/synth.mk syn/chan/synth.mk \
+  syn/tmr_count.py tools/synth.tcl tools/tools.mk
+CHAN_SYN_DIR := $(BUILD)/synth/chan
+
+synth-chan: $(CHAN_SYN_DIR)/tmr.txt $(CHAN_SYN_DIR)/corners.txt
+	@cat $(CHAN_SYN_DIR)/tmr.txt $(CHAN_SYN_DIR)/report.txt $(CHAN_SYN_DIR)/corners.txt
+
+$(CHAN_SYN_DIR)/tmr.txt: $(CHAN_SYN_INPUTS)
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@rm -f $@ && mkdir -p $(@D)
+	SYN_TOP=$(CHAN_TOP) SYN_FILELIST=$(CHAN_FILELIST) SYN_OUT=$(@D) \
+	  SYN_LIBS="$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)" SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" \
+	  SYN_SDC=$(CHAN_SDC) SYN_CLOCKS="$(CHAN_CLOCKS)" SYN_RESETS="$(CHAN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
+	  SYN_KEEP_NETS= SYN_STAGES= $(SYN_RUN) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	python3 syn/tmr_count.py $(@D)/$(CHAN_TOP).v --top $(CHAN_TOP) > $@.tmp
+	mv $@.tmp $@
+
+CHAN_TIMING = TIMING_TOP=$(CHAN_TOP) TIMING_NETLIST=$(@D)/$(CHAN_TOP).v TIMING_SDC=$(CHAN_SDC) \
+  SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" SYN_CLOCKS="$(CHAN_CLOCKS)" TIMING_REPORT=$@.tmp
+
+$(CHAN_SYN_DIR)/corners.txt: $(CHAN_SYN_DIR)/tmr.txt syn/hold_corners.tcl tools/setup_corner.tcl
+	@rm -f $@ $@.tmp
+	$(CHAN_TIMING) TIMING_CORNER=slow TIMING_LIBS="$(TIMING_SLOW_LIBS)" $(SETUP_CORNER_RUN) \
+	  > $(@D)/setup_slow.log 2>&1 || { tail -20 $(@D)/setup_slow.log; exit 1; }
+	$(CHAN_TIMING) TIMING_CORNER=fast TIMING_LIBS="$(TIMING_FAST_LIBS)" $(SETUP_CORNER_RUN) \
+	  > $(@D)/setup_fast.log 2>&1 || { tail -20 $(@D)/setup_fast.log; exit 1; }
+	$(CHAN_TIMING) TIMING_SLOW_LIBS="$(TIMING_SLOW_LIBS)" TIMING_FAST_LIBS="$(TIMING_FAST_LIBS)" \
+	  $(HOLD_CORNERS_RUN) > $(@D)/hold.log 2>&1 || { tail -20 $(@D)/hold.log; exit 1; }
+	@test $$(grep -c ' worst slack ' $@.tmp) = 4 || { echo "$@: expected 4 slack lines"; cat $@.tmp; exit 1; }
 	mv $@.tmp $@
 
 # Layout of each variant by the router under the OpenROAD flow (syn/pnr/), then its checks: every
