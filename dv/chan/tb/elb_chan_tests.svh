@@ -17,10 +17,11 @@ function automatic void chan_push_groups(elb_chan_env env, int unsigned groups);
 endfunction
 
 // Waits until the model has formed frame 0 of one more group, and gives that group's cycle a
-task automatic chan_wait_group(elb_chan_env env, output longint unsigned admit_cycle);
+task automatic chan_wait_group(elb_chan_env env, output longint unsigned admit_cycle,
+                               input int unsigned limit = 400);
   int unsigned count = env.model.groups.size();
-  while (env.model.groups.size() == count) @(env.sys.mon_cb);
-  admit_cycle = env.model.groups[$].admit_cycle;
+  for (int unsigned i = 0; i < limit && env.model.groups.size() == count; i++) @(env.sys.mon_cb);
+  admit_cycle = env.model.groups.size() != 0 ? env.model.groups[$].admit_cycle : env.cycle;
 endtask
 
 // Waits until the aligned model has taken the given beat of a group (0 to 15)
@@ -30,6 +31,16 @@ task automatic chan_wait_beat(elb_chan_env env, int unsigned beat, int unsigned 
     if (env.model.state == elb_chan_ref_model::INGRESS_ALIGNED &&
         env.model.beat_index % BEATS_PER_GROUP == (beat + 1) % BEATS_PER_GROUP)
       return;
+  end
+endtask
+
+// Reads STATUS now and then while the input runs; the monitor checks the status port against
+// every read
+task automatic chan_poll_status(elb_chan_env env);
+  bit [31:0] value;
+  while (env.input_queue.size() > BEATS_PER_GROUP) begin
+    repeat ($urandom_range(40, 5)) @(env.sys.mon_cb);
+    env.read(REG_STATUS, value);
   end
 endtask
 
@@ -147,6 +158,7 @@ task automatic chan_test_noise_ready(elb_chan_env env);
   env.ready_mode[1] = elb_chan_env::READY_RANDOM;
   env.ready_percent[1] = 70;
   chan_push_groups(env, 100);
+  chan_poll_status(env);
   env.finish();
 endtask
 
@@ -163,6 +175,7 @@ task automatic chan_test_ready_stalls(elb_chan_env env);
   env.stall_max[port] = 90;
   env.stall_every[port] = 30;
   chan_push_groups(env, 150);
+  chan_poll_status(env);
   env.finish();
   if (env.scoreboard.drops_low[port] == 0)
     env.fail($sformatf("no group was dropped on port %0d: the stalls missed", port));
@@ -231,9 +244,17 @@ task automatic chan_test_breaks(elb_chan_env env);
     int unsigned lead = (i == 2) ? (BEATS_PER_GROUP - env.framer.position) % BEATS_PER_GROUP :
         1 + $urandom_range(13);
     env.push_beats(lead);
-    env.push_beat(elb_chan_framer::MARK_BREAK);
+    env.push_beat(i == 4 ? elb_chan_framer::MARK_BREAK_LAST : elb_chan_framer::MARK_BREAK);
     chan_push_groups(env, 3);
   end
+
+  // A break while the block waits for an anchor after REALIGN is the anchor and is counted
+  env.wait_input_done();
+  repeat (LATENCY_LIMIT + 20) @(env.sys.mon_cb);
+  env.write(REG_CONTROL, 32'h3);
+  env.push_beats(5);
+  env.push_beat(elb_chan_framer::MARK_BREAK);
+  chan_push_groups(env, 3);
   env.finish();
 endtask
 
@@ -292,9 +313,9 @@ task automatic chan_test_mask_gain(elb_chan_env env);
   env.gap_percent = 15;
   env.gap_max = 3;
   env.signal.white_amplitude = 16;
-  chan_push_groups(env, 100);
+  chan_push_groups(env, 130);
   repeat (40) @(env.sys.mon_cb);
-  for (int i = 0; i < 60; i++) begin
+  for (int i = 0; i < 60 && env.input_queue.size() > 2 * BEATS_PER_GROUP; i++) begin
     int unsigned pick = $urandom_range(9);
     longint unsigned admit_cycle;
     longint unsigned target;
