@@ -97,7 +97,6 @@ module elb_chan_regs
   logic       [GAIN_INDEX_W-1:0]                         gain_index;
   logic                                                  mapped;
   logic                                                  read_only;
-  logic                                                  counter_hit;
   word_t                                                 field_mask;
   word_t                                                 read_value;
   word_t                                                 byte_mask;
@@ -151,11 +150,10 @@ module elb_chan_regs
   assign gain_index = word_addr[GAIN_INDEX_W-1:0];
 
   always_comb begin
-    mapped      = 1'b1;
-    read_only   = 1'b0;
-    counter_hit = 1'b0;
-    field_mask  = '1;
-    read_value  = '0;
+    mapped     = 1'b1;
+    read_only  = 1'b0;
+    field_mask = '1;
+    read_value = '0;
     case (word_addr)
       WORD_ID: begin
         read_only  = 1'b1;
@@ -189,28 +187,22 @@ module elb_chan_regs
         read_value = word_t'(alarm_mask_q);
       end
       WORD_ALIGN_ERRORS: begin
-        counter_hit = 1'b1;
-        read_value  = counter_q[COUNT_ALIGN_ERRORS];
+        read_value = counter_q[COUNT_ALIGN_ERRORS];
       end
       WORD_BREAKS: begin
-        counter_hit = 1'b1;
-        read_value  = counter_q[COUNT_BREAKS];
+        read_value = counter_q[COUNT_BREAKS];
       end
       WORD_DROPS0: begin
-        counter_hit = 1'b1;
-        read_value  = counter_q[COUNT_DROPS0];
+        read_value = counter_q[COUNT_DROPS0];
       end
       WORD_DROPS1: begin
-        counter_hit = 1'b1;
-        read_value  = counter_q[COUNT_DROPS1];
+        read_value = counter_q[COUNT_DROPS1];
       end
       WORD_SATURATIONS: begin
-        counter_hit = 1'b1;
-        read_value  = counter_q[COUNT_SATURATIONS];
+        read_value = counter_q[COUNT_SATURATIONS];
       end
       WORD_UPSETS: begin
-        counter_hit = 1'b1;
-        read_value  = counter_q[COUNT_UPSETS];
+        read_value = counter_q[COUNT_UPSETS];
       end
       default: begin
         if (gain_hit) begin
@@ -247,6 +239,8 @@ module elb_chan_regs
     assign gain_write[channel] = write_ok && gain_hit && gain_index == GAIN_INDEX_W'(channel);
   end
 
+  // A counter write never fails its field check, so the clear takes the plain decode and keeps
+  // the merge and field check of the write data off the counters' path
   always_comb begin
     counter_clear                     = '0;
     counter_clear[COUNT_ALIGN_ERRORS] = word_addr == WORD_ALIGN_ERRORS;
@@ -255,7 +249,7 @@ module elb_chan_regs
     counter_clear[COUNT_DROPS1]       = word_addr == WORD_DROPS1;
     counter_clear[COUNT_SATURATIONS]  = word_addr == WORD_SATURATIONS;
     counter_clear[COUNT_UPSETS]       = word_addr == WORD_UPSETS;
-    if (!(write_ok && counter_hit)) begin
+    if (!(access && apb_pwrite)) begin
       counter_clear = '0;
     end
   end
