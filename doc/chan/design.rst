@@ -43,14 +43,14 @@ Latency
 Every stage after the filter's frame formation runs on its own valid, so the
 latencies add up. Take the cycle t in which a frame's second beat is accepted.
 The ingress hands the filter its compute request in t + 1 and the filter hands
-the FFT its second half in t + 3. The FFT's part 0 follows 14 cycles later, in
-t + 17, and the post stage latches the gains and mask 5 cycles after that and
-sends set 0 of both ports in t + 29 and set 1 in t + 30. The corner turn writes
-set 1 and marks the slot full, reads the first channel in t + 31, and the
-output buffer shows the beat in t + 33. So a group's first beat has ``tvalid``
-high 33 cycles after its last beat (the second beat of frame 7) is accepted,
+the FFT its second half in t + 4. The FFT's part 0 follows 14 cycles later, in
+t + 18, and the post stage latches the gains and mask 5 cycles after that and
+sends set 0 of both ports in t + 30 and set 1 in t + 31. The corner turn writes
+set 1 and marks the slot full, reads the first channel in t + 32, and the
+output buffer shows the beat in t + 34. So a group's first beat has ``tvalid``
+high 34 cycles after its last beat (the second beat of frame 7) is accepted,
 when the port is idle and ``tready`` is high. For frame 0 the same count gives
-the admission cycle, t + 29, and the latch cycle, t + 22. ``elb_chan_pkg``
+the admission cycle, t + 30, and the latch cycle, t + 23. ``elb_chan_pkg``
 holds the three figures as ``LATENCY_CYCLES``, ``ADMIT_CYCLES`` and
 ``CONFIG_CYCLES``, and they must follow any change of a unit's pipeline. The
 top-level checker asserts ``ADMIT_CYCLES`` on every frame, so a change that
@@ -248,14 +248,14 @@ synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
 
-The first full run took the whole top to 440,365 cells, 46,204 of them flops,
-and the 16 RAM macros, in 6.83 mm2. The 119 triplicated registers survive as
-357 copies of equal width. The timing report of synthesis (ideal clocks, wires
-by fan-out, before repair) had negative setup slack at the slow corner only in
-the filter bank, the FFT and the post stage, down to -2.36 ns, while its
-layout estimate met the clock with 0.51 ns to spare. No endpoint of the corner
-turns, the output buffers, the registers or the ports came within 0.3 ns of
-the clock. The fast corner met setup with 2.81 ns. Hold with ideal clocks and
-no wires was short by 0.41 ns (slow) and 0.14 ns (fast) at the RAM data inputs,
-which the layout's hold repair is expected to fix. No layout of the
-channelizer has been run yet.
+The last run took the whole top to 464,610 cells, 54,716 of them flops, and
+the 16 RAM macros, in 7.38 mm2. The 121 triplicated registers survive as 363
+copies of equal width. The timing report of synthesis (ideal clocks, wires by
+fan-out, before repair) had negative setup slack at the slow corner only in
+the FFT, the post stage and the filter bank, down to -2.00 ns, while its
+layout estimate met the clock with 0.60 ns to spare. The back end's tightest
+path ran from ``apb_paddr`` through the write check to a counter with 0.10 ns
+left, and the counters now clear from the plain address decode. The fast
+corner met setup with 2.80 ns. Hold with ideal clocks and no wires was short
+by 0.36 ns (slow) and 0.13 ns (fast) at the RAM inputs, which the layout's
+hold repair is expected to fix. No layout of the channelizer has been run yet.
