@@ -4,9 +4,9 @@
 // for each beat accepted while aligned. A multiplier has a fixed lane and two constant
 // coefficients: after a frame's second beat it forms a tap of branch p < 32, and after the
 // first beat the same tap of branch p + 32, whose sample then sits one beat deeper. Each
-// multiplier's sample is picked as the beat goes into the history, and its product is formed
-// as three partial products, one per 6-bit coefficient slice. The partial products are then
-// cut at the rounding point, so no adder is wider than the branch output.
+// multiplier's samples are picked as the beat goes into the history, and its product is formed
+// as five partial products, one per 4-bit coefficient slice. The partial products are then cut
+// at the rounding point, so no adder is wider than the branch output.
 module elb_chan_pfb
   import elb_chan_pkg::*;
   import elb_chan_table_pkg::*;
@@ -33,7 +33,7 @@ module elb_chan_pfb
 
   // Coefficient slices, c = sum over j of slice j * 2^(SLICE_BITS j), the top slice signed and
   // the others unsigned
-  localparam int unsigned SLICE_BITS = 6;
+  localparam int unsigned SLICE_BITS = 4;
   localparam int unsigned SLICES = (COEF_W + SLICE_BITS - 1) / SLICE_BITS;
   localparam int unsigned PART_W = SAMPLE_W + SLICE_BITS + 1;
 
