@@ -43,14 +43,14 @@ Latency
 Every stage after the filter's frame formation runs on its own valid, so the
 latencies add up. Take the cycle t in which a frame's second beat is accepted.
 The ingress hands the filter its compute request in t + 1 and the filter hands
-the FFT its second half in t + 3. The FFT's part 0 follows 14 cycles later, in
-t + 17, and the post stage latches the gains and mask 5 cycles after that and
-sends set 0 of both ports in t + 29 and set 1 in t + 30. The corner turn writes
-set 1 and marks the slot full, reads the first channel in t + 31, and the
-output buffer shows the beat in t + 33. So a group's first beat has ``tvalid``
-high 33 cycles after its last beat (the second beat of frame 7) is accepted,
+the FFT its second half in t + 4. The FFT's part 0 follows 14 cycles later, in
+t + 18, and the post stage latches the gains and mask 5 cycles after that and
+sends set 0 of both ports in t + 30 and set 1 in t + 31. The corner turn writes
+set 1 and marks the slot full, reads the first channel in t + 32, and the
+output buffer shows the beat in t + 34. So a group's first beat has ``tvalid``
+high 34 cycles after its last beat (the second beat of frame 7) is accepted,
 when the port is idle and ``tready`` is high. For frame 0 the same count gives
-the admission cycle, t + 29, and the latch cycle, t + 22. ``elb_chan_pkg``
+the admission cycle, t + 30, and the latch cycle, t + 23. ``elb_chan_pkg``
 holds the three figures as ``LATENCY_CYCLES``, ``ADMIT_CYCLES`` and
 ``CONFIG_CYCLES``, and they must follow any change of a unit's pipeline. The
 top-level checker asserts ``ADMIT_CYCLES`` on every frame, so a change that

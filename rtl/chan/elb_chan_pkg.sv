@@ -58,12 +58,12 @@ package elb_chan_pkg;
   // Fixed cycle counts from the acceptance of a beat: to the first valid output beat of the group
   // that the beat completes (beat 15), and from a group's second beat to the cycle whose gains
   // and mask the group latches and to its admission on each port. They add up the units'
-  // latencies: ingress and filter 3 cycles to the FFT, FFT 14 to the post stage, post stage 12
+  // latencies: ingress and filter 4 cycles to the FFT, FFT 14 to the post stage, post stage 12
   // to set 0 and 13 to set 1 (gains latched 5 cycles after part 0 arrives), corner turn and
   // output buffer 3 from set 1 to tvalid.
-  localparam int unsigned LATENCY_CYCLES = 33;
-  localparam int unsigned CONFIG_CYCLES = 22;
-  localparam int unsigned ADMIT_CYCLES = 29;
+  localparam int unsigned LATENCY_CYCLES = 34;
+  localparam int unsigned CONFIG_CYCLES = 23;
+  localparam int unsigned ADMIT_CYCLES = 30;
 
   // Corner-turn slots and the tag of a beat read from them
   localparam int unsigned LOCAL_CHANNEL_W = $clog2(PORT_CHANNELS);
