@@ -56,6 +56,288 @@ holds the three figures as ``LATENCY_CYCLES``, ``ADMIT_CYCLES`` and
 top-level checker asserts ``ADMIT_CYCLES`` on every frame, so a change that
 is not carried into the package shows up in the first test.
 
+Ingress
+-------
+
+``elb_chan_ingress`` takes the input stream, finds where each beat sits in
+the frame and group structure, and asks the filter for one pass per beat.
+It holds no sample data. The beat goes straight from the port into the
+filter's history, so the ingress adds no cycle to the data path.
+
+Handshake
+~~~~~~~~~
+
+``s_axis_tready`` is the majority of the three reset copies, so it is low
+while the block is in reset and high from the first cycle after release.
+Nothing else drives it, because the converter cannot be stalled. Every
+beat with ``s_axis_tvalid`` high out of reset is accepted and shifts the
+filter's history, whatever the state.
+
+States
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - ``INGRESS_IDLE``
+     - disabled, beats are accepted and ignored
+   * - ``INGRESS_WAIT``
+     - enabled, waiting for the anchor
+   * - ``INGRESS_ALIGNED``
+     - aligned, every beat requests a pass
+
+Each cycle first works out the mode that applies to its own beat, and only
+then looks at the beat. The register block presents a new ``CONTROL`` value
+and the realign pulse in the first cycle they are in force, so both act on
+the beat of that cycle. A realign request gives ``INGRESS_WAIT`` unless the
+ingress is idle, and the beat of the same cycle can already be the new anchor.
+Idle and waiting follow the enable directly. An aligned ingress looks at the
+enable only on the first beat of a group: if the enable is clear in the cycle
+that beat is accepted, the beat is ignored and the ingress goes idle. The
+group in progress when the enable is cleared therefore always finishes, and if
+the enable is set again before the next group starts, the ingress carries on
+without a new anchor.
+
+Anchor and block checks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A beat accepted while waiting becomes the anchor if it carries
+``tuser[0]``. While aligned, a beat becomes the new anchor if it carries
+``tuser[0]`` together with ``tuser[1]`` (a break), or ``tuser[0]`` alone at
+a block position other than 0. The anchor is beat 0 of frame 0 of group 0,
+and it requests the half-0 pass of that frame.
+
+The block position counter is 0 at the anchor and wraps to 0 after the
+position that equals ``BLOCK_LEN`` less one, in 10-bit arithmetic. The length
+is read live from the register block, so a new value applies from its first
+cycle in force, on the count as it stands. A position already past a
+shortened length runs on to the end of its 10-bit range and wraps there. With
+``BLOCK_LEN`` non-zero, a beat accepted while aligned is an alignment error
+if any of these holds:
+
+* it carries ``tuser[0]`` without ``tuser[1]`` at a position other than 0,
+* it carries no ``tuser[0]`` at position 0,
+* its ``tlast`` differs from whether it is the last beat of its block.
+
+A break beat is never an alignment error, and beats accepted while waiting
+or idle are not checked. A missing ``tuser[0]`` leaves the counters running.
+With ``BLOCK_LEN`` at 0 nothing is checked and only a break moves the
+anchor.
+
+For example, with ``BLOCK_LEN`` at 16 and the anchor on beat 100, the block
+positions of beats 100 to 115 are 0 to 15. If beat 105 carries ``tuser[0]``,
+that is one alignment error, and beat 105 is the new anchor at position 0.
+If beat 116 has no ``tuser[0]``, that is one alignment error, and beat 132
+is expected to carry it.
+
+Frame numbering and history
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 4-bit beat counter numbers the beats of a group from the anchor. Bit 0 is
+the half of the pass, and bits 3:1 are the frame. Each accepted beat of an
+aligned ingress, and the anchor itself, requests one pass with the tag
+``{half, frame, history_ok}``. ``history_ok`` is set for frame 7 of group 0
+and for every frame after it, until the next anchor. The history-full status
+is set once the 16th beat after the anchor has been accepted, and both are
+cleared by an anchor and when the ingress leaves the aligned state.
+
+An anchor abandons the frame in progress. If the anchor falls where a
+frame's second beat was expected, the filter has already sent that frame's
+half-0 pass and its half-1 pass never comes.
+
+Outputs
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Timing
+     - Meaning
+   * - ``ingress_pfb_beat_valid``
+     - same cycle
+     - a beat is accepted (``s_axis_tvalid`` and ``s_axis_tready``)
+   * - ``ingress_pfb_beat_data``
+     - same cycle
+     - ``s_axis_tdata``
+   * - ``ingress_pfb_beat_half``
+     - same cycle
+     - the half of the pass that this beat requests
+   * - ``ingress_pfb_compute_valid``, ``ingress_pfb_compute_tag``
+     - next cycle
+     - one pass and its frame tag
+   * - ``ingress_regs_align_error``, ``ingress_regs_break``
+     - next cycle
+     - one-cycle events, at most one each per beat
+   * - ``ingress_regs_aligned``, ``ingress_regs_history_full``
+     - registered
+     - status levels
+
+Triplicated registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Every register of the ingress is an ``elb_tmr_reg_mon``, and
+``ingress_disagree`` is the OR of their disagreement flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Bits
+     - Content
+   * - ``u_state_reg``
+     - 2
+     - state
+   * - ``u_position_reg``
+     - 10
+     - block position of the next beat
+   * - ``u_count_reg``
+     - 4
+     - beat in group of the next beat
+   * - ``u_history_reg``
+     - 1
+     - history full
+   * - ``u_compute_valid_reg``
+     - 1
+     - pass request
+   * - ``u_compute_tag_reg``
+     - 5
+     - frame tag of the pass
+   * - ``u_events_reg``
+     - 2
+     - alignment error and break events
+
+Checker
+~~~~~~~
+
+``elb_chan_ingress_chk`` keeps its own block position from the anchors it
+sees in the pass tags and, while the block length holds still, predicts every
+alignment error and every new anchor of a beat accepted while aligned. It also
+checks the handshake, that passes and events follow accepted beats, the order
+of halves and frames, the rise of ``history_ok`` at frame 7, and the beat
+that stops a disabled ingress.
+
+Polyphase filter
+----------------
+
+``elb_chan_pfb`` holds the input history and computes the 64 branch outputs
+of a frame in two passes of 32 branches. It runs one pass per request, with
+a fixed latency of three cycles from ``ingress_pfb_compute_valid`` to
+``pfb_fft_valid``, so a beat accepted in cycle t gives its points in cycle
+t + 4. Nothing waits for the next input beat.
+
+History and sample select
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Branch p of frame m needs samples 32m + 31 - p - 64k for k = 0 to 3.
+Because both 32 and 64 are multiples of 16, the sample always sits in lane
+(15 - p) mod 16, and it lies floor((p + 64k) / 16) beats before the frame's
+second beat. The pass after the second beat forms branches 0 to 31, and the
+pass after the first beat forms branches 32 to 63, which reach back exactly
+as far but start one beat earlier. Multiplier (p, k) for p below 32
+therefore serves two taps with the same lane: h[p + 64k] on the slot above
+in the second pass, and h[p + 32 + 64k] on the next deeper slot in the first
+pass.
+
+For example, multiplier (5, 2) reads lane 10. In the second pass it takes
+the beat 8 slots back with h[133], and in the first pass the beat 9 slots
+back with h[165].
+
+The history keeps the 14 previous beats, and the beat being accepted serves
+as slot 0. When a beat is accepted, every multiplier loads two samples: the
+one for its second-pass coefficient and the one for its first-pass
+coefficient, with the sample of the pass that does not run set to zero. The
+half comes straight from the ingress for this (``ingress_pfb_beat_half``),
+because the voted tag arrives one cycle later.
+
+Arithmetic
+~~~~~~~~~~
+
+With one of its two samples zero, a multiplier forms s2 h2 + s1 h1 for two
+constants, and the pass half never reaches the multiplier logic. Each
+coefficient is cut into 4-bit slices, the top one (2 bits) signed and the
+others unsigned, and each slice gives one partial product of 21 bits. Since
+one of the two products is zero, the partial product is their OR, so no
+adder joins them. A multiplier whose half was fed to every partial product
+gate instead, or one built from wider slices, left paths of 1 to 2 ns over
+the period in the synthesis report, mostly buffer chains and long carry
+chains.
+
+The next stage cuts every partial product, shifted to its weight, at the
+rounding point 2^14. The low 14 bits of the partial products of a branch
+are added to 2^13, and only the carry out of that sum (5 bits) is kept. The
+bits above the rounding point are added per tap, and the last stage adds
+the four tap sums and the carry. This gives exactly rnd(acc, 14), because
+the low sum is never negative and the floor of (H 2^14 + L) / 2^14 is
+H + floor(L / 2^14) for integer H.
+
+The widest branch of the prototype has a coefficient magnitude sum of
+63,778 codes, so no branch output exceeds 127,556 in magnitude for any
+input, which needs 18 bits with sign. The sums above the rounding point are
+therefore formed modulo 2^19, which is exact, and the result is
+sign-extended to the 24-bit ``data_t``. An elaboration check recomputes the
+bound from the table. No adder in the filter is wider than 19 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Enable
+     - Registers
+   * - sample select
+     - accepted beat
+     - two samples per multiplier, 4,096 bits
+   * - partial products
+     - ``ingress_pfb_compute_valid``
+     - five per multiplier
+   * - split at the rounding point
+     - partial-product valid
+     - carry per branch, high sum per tap
+   * - branch outputs
+     - split valid
+     - 32 values of 24 bits
+
+Output
+~~~~~~
+
+Branches 2i and 2i + 1 of a pass form point i, the real and imaginary part.
+The pass after a frame's second beat (half 1) carries z[0] to z[15], and
+the pass after its first beat (half 0) carries z[16] to z[31].
+
+Triplicated registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The history, the selected samples and every product and sum are single
+registers with explicit enables and no reset. The valid bit and the frame
+tag of each stage are ``elb_tmr_reg_mon`` instances, and ``pfb_disagree``
+is the OR of their flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Valid
+     - Tag
+   * - partial products
+     - ``u_part_valid_reg``
+     - ``u_part_tag_reg``
+   * - split at the rounding point
+     - ``u_split_valid_reg``
+     - ``u_split_tag_reg``
+   * - branch outputs
+     - ``u_sum_valid_reg``
+     - ``u_sum_tag_reg``
+
+Checker
+~~~~~~~
+
+``elb_chan_pfb_chk`` checks that the history moves on accepted beats only,
+that the sample of the pass that does not run is zero, that every pass leaves
+exactly three cycles after its request with its own tag, and that a pass with
+``history_ok`` carries no unknown bit.
+
 Corner turn
 -----------
 
