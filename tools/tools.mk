@@ -10,6 +10,9 @@ EQUIVALENCE := eqcheck
 # first test of each compiles, and the runner starts that one alone (--warm).
 SIM_TEST_RUN = $(SIMULATOR) sim --threads 1 --cache {build}/cache -f {files} --top {top} -GVARIANT={variant} --seed {seed} {plusargs}
 SIM_TEST_OPTIONS = --warm
+
+# Simulator, one run of a unit bench: $(1) the file list, $(2) the top, $(3) the seed, $(4) plusargs
+SIM_UNIT_RUN = $(SIMULATOR) sim --threads 1 -f $(1) --top $(2) --seed $(3) $(4)
 SIM_FAIL_RE = ^(ERROR|FATAL):|^$(SIMULATOR): error
 
 # Simulator's Verilator-compatible front end, which takes Verilator's options and a C++ harness
