@@ -27,6 +27,7 @@ comma := ,
 include tools/tools.mk
 include syn/synth.mk
 include dv/perf.mk
+include dv/chan/unit/unit.mk
 
 RUN_TESTS := python3 dv/run_tests.py
 

@@ -6,6 +6,7 @@ The expected values follow the arithmetic of the channelizer specification direc
 bin, the orientation, the commutator sign and the gain, all on Python integers. The tables
 are read from the RTL package, which is the specification's table."""
 import argparse
+import math
 import random
 import re
 from pathlib import Path
@@ -135,7 +136,6 @@ def random_frame(rng, style):
 
 def worst_case_frames():
     """Sign patterns that drive one output of the FFT or of the split to its largest size."""
-    import math
     frames = []
     for k in range(POINTS):
         for part in (0, 1):
@@ -159,6 +159,52 @@ def worst_case_frames():
     frames.append(list(LIMITS))
     frames.append([-value for value in LIMITS])
     return frames
+
+
+def tie_bins(rng):
+    """Bins of one frame where the split's twiddle sums of many channels fall exactly half
+    way between two outputs, so that the rounding of both signs is seen."""
+    bins = [(rng.randint(-(1 << 20), 1 << 20), rng.randint(-(1 << 20), 1 << 20)) for _ in range(POINTS)]
+    for c in range(1, HALF_POINTS):
+        if rng.random() < 0.3:
+            continue
+        cos, sin = TABLES["W64_COS"][c], TABLES["W64_SIN"][c]
+        target = rng.choice(("im", "re"))
+        # Solve dr s + di c (or dr c - di s) = 2^15 modulo 2^16 for di
+        modulus = 1 << TWIDDLE_FRAC
+        found = None
+        for _ in range(64):
+            dr = rng.randint(-(1 << 20), 1 << 20)
+            fixed, factor = (dr * sin, cos) if target == "im" else (dr * cos, -sin)
+            rest = ((1 << (TWIDDLE_FRAC - 1)) - fixed) % modulus
+            common = math.gcd(factor % modulus, modulus)
+            if rest % common == 0:
+                step = modulus // common
+                base = (rest // common) * pow((factor // common) % step, -1, step) % step if step > 1 else 0
+                found = (dr, base + step * rng.randint(-((1 << 20) // step), (1 << 20) // step))
+                break
+        if found is None:
+            continue
+        dr, di = found
+        a = bins[c]
+        bins[POINTS - c] = (a[0] - dr, di - a[1])
+    return bins
+
+
+def post_stream(rng, frames_wanted):
+    """Bins straight into the post stage: part 0 and part 1 in consecutive cycles."""
+    stream = Stream()
+    frame = 0
+    history_ok = 1
+    for _ in range(frames_wanted):
+        bins = tie_bins(rng)
+        stream.cycles.append(("bins", frame, history_ok, bins))
+        stream.idle(rng.choice((0, 0, 0, 1, 4)))
+        frame = (frame + 1) % FRAMES_PER_GROUP
+        if frame == 0:
+            history_ok = 1 if rng.random() < 0.8 else 0
+    stream.idle(4)
+    return stream
 
 
 def random_config(rng, style):
@@ -265,6 +311,21 @@ def expected(stream, configs):
         if event is None:
             continue
         half, frame, history_ok, points = event
+        if half == "bins":
+            bins = points
+            if frame == 0:
+                shadow = configs[frame0_seen]
+                frame0_seen += 1
+            mask, gains = shadow
+            samples, count = post(bins, frame, gains, mask, history_ok)
+            saturation_lines.append([count])
+            for set_index in (0, 1):
+                line = [set_index, frame, history_ok, mask & 0xFFFF, mask >> 16]
+                for port in (0, 1):
+                    for j in range(8):
+                        line += samples[16 * port + 8 * set_index + j]
+                post_lines.append(line)
+            continue
         if not (pending is not None and pending[0] != half and pending[1] == frame and pending[2] == history_ok):
             pending = event
             continue
@@ -296,7 +357,7 @@ def write(path, lines):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("case", choices=("random", "full_scale", "order_gaps", "saturate"))
+    parser.add_argument("case", choices=("random", "full_scale", "order_gaps", "saturate", "post_ties"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=400)
     parser.add_argument("--out", type=Path, required=True)
@@ -304,8 +365,11 @@ def main():
     rng = random.Random(f"{args.case}-{args.seed}")
     args.out.mkdir(parents=True, exist_ok=True)
 
-    stream = build_stream(rng, args.case, args.frames)
-    space_frame0(stream)
+    if args.case == "post_ties":
+        stream = post_stream(rng, args.frames)
+    else:
+        stream = build_stream(rng, args.case, args.frames)
+        space_frame0(stream)
     configs = [random_config(rng, args.case) for _ in range(args.frames + 2)]
     if args.case == "full_scale":
         configs = [((1 << CHANNELS) - 1, [GAIN_ONE if n % 2 == 0 else GAIN_MAX] * CHANNELS) for n in range(len(configs))]
@@ -315,6 +379,11 @@ def main():
     for event in stream.cycles:
         if event is None:
             stimulus.append([0])
+        elif event[0] == "bins":
+            # Straight into the post stage: part 0, then part 1 in the next cycle
+            _, frame, history_ok, bins = event
+            for part in (0, 1):
+                stimulus.append([2, part, frame, history_ok] + [v for k in range(part, POINTS, 2) for v in bins[k]])
         else:
             half, frame, history_ok, points = event
             stimulus.append([1, half, frame, history_ok] + [value for point in points for value in point])

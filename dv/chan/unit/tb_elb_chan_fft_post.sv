@@ -16,6 +16,12 @@ module tb_elb_chan_fft_post;
   cdata_t      [POINTS_PER_CYCLE-1:0]                       fft_post_bins;
   frame_tag_t                                               fft_post_tag;
   logic                                                     fft_disagree;
+  logic                                                     bench_post_valid;
+  cdata_t      [POINTS_PER_CYCLE-1:0]                       bench_post_bins;
+  frame_tag_t                                               bench_post_tag;
+  logic                                                     post_valid;
+  cdata_t      [POINTS_PER_CYCLE-1:0]                       post_bins;
+  frame_tag_t                                               post_tag;
   logic        [        CHANNELS-1:0][GAIN_W-1:0]           regs_post_gain;
   logic        [        CHANNELS-1:0]                       regs_post_mask;
   logic                                                     post_corner_valid;
@@ -51,12 +57,17 @@ module tb_elb_chan_fft_post;
       .fft_disagree  (fft_disagree)
   );
 
+  // Bins from the bench go straight into the post stage, for the rounding ties
+  assign post_valid = bench_post_valid || fft_post_valid;
+  assign post_bins = bench_post_valid ? bench_post_bins : fft_post_bins;
+  assign post_tag = bench_post_valid ? bench_post_tag : fft_post_tag;
+
   elb_chan_post u_post (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .fft_post_valid       (fft_post_valid),
-      .fft_post_bins        (fft_post_bins),
-      .fft_post_tag         (fft_post_tag),
+      .fft_post_valid       (post_valid),
+      .fft_post_bins        (post_bins),
+      .fft_post_tag         (post_tag),
       .regs_post_gain       (regs_post_gain),
       .regs_post_mask       (regs_post_mask),
       .post_corner_valid    (post_corner_valid),
@@ -124,14 +135,22 @@ module tb_elb_chan_fft_post;
     pfb_fft_valid = 1'b0;
     pfb_fft_points = '0;
     pfb_fft_tag = '0;
+    bench_post_valid = 1'b0;
+    bench_post_bins = '0;
+    bench_post_tag = '0;
     load_config();
     repeat (3) @(negedge clk);
     rst_n = '1;
     @(negedge clk);
 
     while ($fscanf(stimulus_file, "%d", kind) == 1) begin
-      pfb_fft_valid = kind[0];
-      if (kind[0]) begin
+      pfb_fft_valid = kind == 1;
+      bench_post_valid = kind == 2;
+      pfb_fft_points = 'x;
+      pfb_fft_tag = 'x;
+      bench_post_bins = 'x;
+      bench_post_tag = 'x;
+      if (kind == 1) begin
         pfb_fft_tag.half = 1'(read_value(stimulus_file, "stimulus"));
         pfb_fft_tag.frame = FRAME_W'(read_value(stimulus_file, "stimulus"));
         pfb_fft_tag.history_ok = 1'(read_value(stimulus_file, "stimulus"));
@@ -139,13 +158,19 @@ module tb_elb_chan_fft_post;
           pfb_fft_points[index].re = DATA_W'(read_value(stimulus_file, "stimulus"));
           pfb_fft_points[index].im = DATA_W'(read_value(stimulus_file, "stimulus"));
         end
-      end else begin
-        pfb_fft_points = 'x;
-        pfb_fft_tag = 'x;
+      end else if (kind == 2) begin
+        bench_post_tag.half = 1'(read_value(stimulus_file, "stimulus"));
+        bench_post_tag.frame = FRAME_W'(read_value(stimulus_file, "stimulus"));
+        bench_post_tag.history_ok = 1'(read_value(stimulus_file, "stimulus"));
+        for (int unsigned index = 0; index < POINTS_PER_CYCLE; index++) begin
+          bench_post_bins[index].re = DATA_W'(read_value(stimulus_file, "stimulus"));
+          bench_post_bins[index].im = DATA_W'(read_value(stimulus_file, "stimulus"));
+        end
       end
       @(negedge clk);
     end
     pfb_fft_valid = 1'b0;
+    bench_post_valid = 1'b0;
     repeat (DRAIN_CYCLES) @(negedge clk);
     report_and_finish();
   end
@@ -158,7 +183,7 @@ module tb_elb_chan_fft_post;
     if (upsets_done > 0 && disagree_seen < upsets_done) fail("an upset raised no disagree flag");
     $display("fft parts checked %0d, post sets checked %0d, saturations %0d, upsets %0d", fft_checked,
              sets_checked, saturations, upsets_done);
-    if (errors == 0 && fft_checked > 0 && sets_checked > 0) begin
+    if (errors == 0 && sets_checked > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
