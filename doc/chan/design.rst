@@ -56,6 +56,226 @@ holds the three figures as ``LATENCY_CYCLES``, ``ADMIT_CYCLES`` and
 top-level checker asserts ``ADMIT_CYCLES`` on every frame, so a change that
 is not carried into the package shows up in the first test.
 
+FFT
+---
+
+``elb_chan_fft`` computes the specification's 32-point transform bit for bit,
+16 points per cycle. The filter hands it a frame in two halves: half 0 carries
+z[16..31] and half 1 carries z[0..15]. Each half has its own bank of 16
+points. A half that arrives while a half of the other kind with the same frame
+number and ``history_ok`` waits completes the frame, and any other arrival
+takes the waiting place. That drops a frame abandoned at a new anchor, and it
+also pairs the halves in either order, although the filter always sends half 0
+first.
+
+The first stage (span 16) is the only one that needs both halves. Its sums are
+v[0..15] and its rotated differences v[16..31], and from then on the two never
+meet again: the sums turn into the even bins and the differences into the odd
+bins. The twiddle of every later stage depends only on the position inside a
+16-point half, so one 16-point pipeline with fixed constants serves both
+halves, the sums in one cycle and the differences in the next. The output is
+then exactly the order the post stage wants (part 0 the even bins, part 1 the
+odd bins), and inside a part bin i is the point at index bitrev4(i).
+
+A frame is formed at most every other cycle, because it needs two arrivals.
+That is why the shared pipeline never gets two halves at once, and why the
+sums can wait in the first stage's register for one cycle: the next frame
+cannot overwrite them earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Instance
+   * - 1
+     - both halves in their banks, the frame formed
+     - ``u_pending``, ``u_formed``
+   * - 2
+     - span 16, sums and differences
+     - ``u_first``
+   * - 3 to 5
+     - W32^n rotation of the differences; the sums take the last register in 4
+     - ``u_rotate1``, ``u_sums``
+   * - 5 (part 0), 6 (part 1)
+     - span 8
+     - ``u_butterfly2``
+   * - 6 to 8
+     - W32^2n rotation of the upper half of each block
+     - ``u_rotate2``
+   * - 9
+     - span 4
+     - ``u_butterfly3``
+   * - 10 to 12
+     - W32^4n rotation
+     - ``u_rotate3``
+   * - 13, 14
+     - span 2 with its -j, then span 1 and the bin order
+     - ``u_last``
+
+Cycle n is the cycle in which a stage's register holds part 0, counted from the
+cycle in which the second half is valid at the input, so part 0 is valid at the
+output 14 cycles later and part 1 in the cycle after.
+
+Rotations
+~~~~~~~~~
+
+A twiddle product is too slow for one cycle at the slow corner, and so is a
+43-bit sum. ``elb_chan_twiddle_round`` therefore splits the data at bit 12. In
+its first stage it registers the four partial products of the low halves
+(unsigned) and the high halves (signed) with the two constants. In the second
+it adds the low products with the rounding constant 2^15 and, apart, the high
+products. In the third the low sum's part above bit 12 joins the high sum::
+
+    rnd(2^12 H + L, 16) = (H + ((L + 2^15) >>> 12)) >>> 4
+
+which is exact, because the bits of L + 2^15 below bit 12 can never carry into
+bit 16 once the rest is a multiple of 2^12. The twiddles 1 and -j skip the
+multipliers and only wait, so every point of a stage leaves in the same cycle.
+
+Widths
+~~~~~~
+
+Every FFT value is a sum of branch outputs turned by twiddles of magnitude one
+at most, so it is bounded by the sum over the 64 branches of their largest
+magnitude. With full-scale codes of the right signs that sum is 5,464,836,
+0.65 of 2^23, so 24 bits hold every value of the transform without a wrap. The
+split output 2X is at most twice that and fits 25 bits. The range checkers
+assert it in simulation, and the unit bench drives the sign patterns that
+drive each bin and each channel to its largest value.
+
+Post stage
+----------
+
+``elb_chan_post`` takes the bins of one part per cycle. Channel c needs bins
+c and 32 - c, which have the same parity, so part 0 gives the 16 even channels
+and part 1 the 16 odd ones. Pair unit k (0 to 7) serves channel c = 2k + part
+and its mirror 32 - c. The mirror's E and D are E* and -D*, and with the
+table's W64^(32 - c) = -conj(W64^c) its T is T* exactly, up to the rounding of
+its imaginary part, which is rnd(-P) for the same exact product sum P. Round
+half up is not symmetric, so the pair unit rounds P twice, once with 2^15 and
+once with 2^15 - 1 (``result_mirror``), since -rnd(-P) is
+floor((P + 2^15 - 1) / 2^16). Pair unit 0 in part 0 serves channel 0, whose
+mirror is itself. Channel 16 is also its own mirror, and its twiddle -j leaves
+2 conj(Z[16]) without a multiplier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Part 0
+     - Part 1
+   * - k = 0 to 7
+     - channel 2k
+     - channel 2k + 1
+   * - 8
+     - channel 16
+     - channel 31
+   * - 8 + k, k = 1 to 7
+     - channel 32 - 2k
+     - channel 31 - 2k
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - 1
+     - own and mirror bin of each pair unit
+   * - 2
+     - E = A + conj(B), D = A - conj(B), and channel 16
+   * - 3 to 5
+     - T = D W64^c, with both roundings of T.im
+   * - 6
+     - I0 and Q0 of the 16 lanes, with the commutator sign
+   * - 7 to 9
+     - gain products
+   * - 10
+     - saturation and its count
+   * - 12, 13
+     - set 0, then set 1
+
+Cycle n is the cycle in which a stage's register holds part 0, counted from the
+cycle in which part 0 is valid at the input. Set 0 leaves with part 1, so it
+is valid 12 cycles after part 0 came in, and set 1 one cycle later.
+
+Gains
+~~~~~
+
+``elb_chan_gain_round`` multiplies a 25-bit I0 or Q0 by its 16-bit gain in the
+same three stages as the rotations, with the sample split at bit 12 and the
+gain in two bytes, so four partial products of at most 13 by 9 bits. The 32
+gains and the mask sit in a triplicated shadow (``u_shadow``), which loads at
+the end of the cycle in which part 0 of frame 0 is in stage 5. The gain stage
+then reads the new values with that part, while the last part of the group
+before, one stage ahead, still reads the old ones. The mask also decides which
+saturations count, and each port's half of it goes out in every set tag. A
+frame's saturations are reported on ``post_regs_saturations`` in the two
+cycles before its set 0 leaves, one count for each part.
+
+Set order
+~~~~~~~~~
+
+The corner turn wants local channels 0 to 7 of both ports in one cycle and 8
+to 15 in the next. The even channels of a frame are held for one cycle
+(``even_s11``) until the odd ones are saturated, then set 0 goes out, and the
+odd lanes that set 1 needs are held one more cycle (``odd_s11``). Part 1 of
+the next frame can reach stage 10 in the cycle of set 1 at the soonest, so the
+held lanes are never overwritten early.
+
+Protected state
+~~~~~~~~~~~~~~~
+
+The data is one copy with explicit enables and no reset. Every valid bit and
+tag, and the gain and mask shadow, is an ``elb_tmr_reg_mon``, and the units'
+``disagree`` outputs are the OR of their flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Width
+     - Holds
+   * - ``u_fft.u_pending``
+     - 6
+     - the waiting half: valid and tag
+   * - ``u_fft.u_formed``, ``u_fft.u_first``, ``u_fft.u_sums``
+     - 6 each
+     - the formed frame, the first stage, the sums' wait
+   * - ``u_fft.u_rotate1``, ``u_rotate2``, ``u_rotate3``: ``u_flow1`` to
+       ``u_flow3``
+     - 6 each
+     - the three rotation stages
+   * - ``u_fft.u_butterfly2.u_flow``, ``u_fft.u_butterfly3.u_flow``
+     - 6 each
+     - the butterflies of spans 8 and 4
+   * - ``u_fft.u_last.u_flow1``, ``u_flow2``
+     - 6 each
+     - spans 2 and 1
+   * - ``u_post.g_flow[n].u_flow``, n = 1 to 10
+     - 6 each
+     - stages 1 to 10
+   * - ``u_post.u_shadow``
+     - 544
+     - the group's 32 gains and mask
+   * - ``u_post.u_set_flow``
+     - 6
+     - the set stage: valid, set, frame, ``history_ok``
+
+Unit bench
+~~~~~~~~~~
+
+``make chan-unit`` runs ``dv/chan/unit``: ``fft_post_cases.py`` writes the
+stimulus and the expected bins, sets and saturation counts from the
+specification's formulas, and ``tb_elb_chan_fft_post`` compares every bit of
+both units' outputs. The cases cover random frames back to back and with gaps,
+the full-scale sign patterns, halves in either order with long gaps and
+abandoned halves, gains up to 0xFFFF, and bins that put the split's twiddle
+sums exactly half way between two outputs. Gains and masks change in the
+middle of every group. Most cases also force single-copy upsets into every
+kind of triplicated register of the two units and expect an unchanged output
+and a ``disagree`` flag.
+
 Corner turn
 -----------
 
