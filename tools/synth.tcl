@@ -4,7 +4,7 @@
 # SYN_RESETS, SYN_THREADS and SYN_OUT, the folder for the netlist and reports. SYN_KEEP_NETS, if
 # set, lists nets that keep their names in the netlist. SYN_STAGES, if set,
 # names a folder for the design at its inner stages, which guides the equivalence check and does
-# not change the netlist.
+# not change the netlist. SYN_AIM, if set, is the share of each period that synthesis aims at.
 
 proc setting {name} {
   if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
@@ -60,7 +60,13 @@ if {[info exists ::env(SYN_STAGES)] && [string trim $::env(SYN_STAGES)] ne ""} {
 # estimate, while report_checks times the fan-out trees that layout will size at their
 # smallest cells, so without room the reports show a few paths late. At 3% a one-line RTL
 # change moved the reported slack by 0.3 ns.
-set_layout_estimate -figures {aim 0.95}
+# SYN_AIM, if set, replaces that share for a design whose arithmetic the layout estimate
+# times further from report_checks (see the channelizer's synthesis settings).
+set aim 0.95
+if {[info exists ::env(SYN_AIM)] && [string trim $::env(SYN_AIM)] ne ""} {
+  set aim $::env(SYN_AIM)
+}
+set_layout_estimate -figures [list aim $aim]
 synthesize {*}$synth_options
 write_netlist $out/$top.v
 
