@@ -29,23 +29,23 @@ module elb_chan_fft
     HALF_LOW  = 1'b1
   } half_e;
 
-  flow_t                                pending_d;
-  flow_t                                pending_q;
-  flow_t                                formed_d;
-  flow_t                                formed_s1;
-  flow_t                                first_s2;
-  flow_t                                sums_s3;
-  logic                                 pair;
-  logic                                 pending_disagree;
-  logic                                 formed_disagree;
-  logic                                 first_disagree;
-  logic                                 sums_disagree;
-  logic                                 rotate_disagree;
-  logic                                 butterfly2_disagree;
-  logic                                 rotate2_disagree;
-  logic                                 butterfly3_disagree;
-  logic                                 rotate3_disagree;
-  logic                                 last_disagree;
+  flow_t                             pending_d;
+  flow_t                             pending_q;
+  flow_t                             formed_d;
+  flow_t                             formed_s1;
+  flow_t                             first_s2;
+  flow_t                             sums_s3;
+  logic                              pair;
+  logic                              pending_disagree;
+  logic                              formed_disagree;
+  logic                              first_disagree;
+  logic                              sums_disagree;
+  logic                              rotate_disagree;
+  logic                              butterfly2_disagree;
+  logic                              rotate2_disagree;
+  logic                              butterfly3_disagree;
+  logic                              rotate3_disagree;
+  logic                              last_disagree;
 
   cdata_t     [POINTS_PER_CYCLE-1:0] low_s1;
   cdata_t     [POINTS_PER_CYCLE-1:0] high_s1;
@@ -85,8 +85,10 @@ module elb_chan_fft
   always_comb begin
     formed_d = '0;
     if (pair) begin
-      formed_d = '{valid: 1'b1, tag: '{half: 1'b0, frame: pfb_fft_tag.frame,
-                                      history_ok: pfb_fft_tag.history_ok}};
+      formed_d = '{
+          valid: 1'b1,
+          tag: '{half: 1'b0, frame: pfb_fft_tag.frame, history_ok: pfb_fft_tag.history_ok}
+      };
     end
   end
 
@@ -148,18 +150,18 @@ module elb_chan_fft
   elb_chan_fft_rotate #(
       .SPAN(POINTS_PER_CYCLE)
   ) u_rotate1 (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk        (clk),
+      .rst_n      (rst_n),
       .in_valid   (first_s2.valid),
       .in_points  (difference_s2),
       .in_tag     (difference_tag),
       .pass_valid (sums_s3.valid),
       .pass_points(sum_s2),
       .pass_tag   (sums_s3.tag),
-      .out_valid (half_valid_s5),
-      .out_points(half_s5),
-      .out_tag   (half_tag_s5),
-      .disagree  (rotate_disagree)
+      .out_valid  (half_valid_s5),
+      .out_points (half_s5),
+      .out_tag    (half_tag_s5),
+      .disagree   (rotate_disagree)
   );
 
   // The sums wait in the first stage's register and enter the rotation's last register one
@@ -176,7 +178,11 @@ module elb_chan_fft
       .disagree(sums_disagree)
   );
 
-  assign difference_tag = '{half: 1'b1, frame: first_s2.tag.frame, history_ok: first_s2.tag.history_ok};
+  assign difference_tag = '{
+          half: 1'b1,
+          frame: first_s2.tag.frame,
+          history_ok: first_s2.tag.history_ok
+      };
 
   // Spans 8 and 4 with their twiddles, then spans 2 and 1
   elb_chan_fft_butterfly #(
@@ -196,18 +202,18 @@ module elb_chan_fft
   elb_chan_fft_rotate #(
       .SPAN(8)
   ) u_rotate2 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (butterfly2_valid),
-      .in_points (butterfly2_points),
-      .in_tag    (butterfly2_tag),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (butterfly2_valid),
+      .in_points  (butterfly2_points),
+      .in_tag     (butterfly2_tag),
       .pass_valid (1'b0),
       .pass_points('0),
       .pass_tag   ('0),
-      .out_valid (rotate2_valid),
-      .out_points(rotate2_points),
-      .out_tag   (rotate2_tag),
-      .disagree  (rotate2_disagree)
+      .out_valid  (rotate2_valid),
+      .out_points (rotate2_points),
+      .out_tag    (rotate2_tag),
+      .disagree   (rotate2_disagree)
   );
 
   elb_chan_fft_butterfly #(
@@ -227,18 +233,18 @@ module elb_chan_fft
   elb_chan_fft_rotate #(
       .SPAN(4)
   ) u_rotate3 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (butterfly3_valid),
-      .in_points (butterfly3_points),
-      .in_tag    (butterfly3_tag),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (butterfly3_valid),
+      .in_points  (butterfly3_points),
+      .in_tag     (butterfly3_tag),
       .pass_valid (1'b0),
       .pass_points('0),
       .pass_tag   ('0),
-      .out_valid (rotate3_valid),
-      .out_points(rotate3_points),
-      .out_tag   (rotate3_tag),
-      .disagree  (rotate3_disagree)
+      .out_valid  (rotate3_valid),
+      .out_points (rotate3_points),
+      .out_tag    (rotate3_tag),
+      .disagree   (rotate3_disagree)
   );
 
   elb_chan_fft_last u_last (

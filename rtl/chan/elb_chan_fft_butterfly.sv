@@ -4,15 +4,15 @@ module elb_chan_fft_butterfly
 #(
     parameter int unsigned SPAN = 8
 ) (
-    input  logic                                 clk,
-    input  logic       [                    2:0] rst_n,
-    input  logic                                 in_valid,
-    input  cdata_t     [POINTS_PER_CYCLE-1:0]    in_points,
-    input  frame_tag_t                           in_tag,
-    output logic                                 out_valid,
-    output cdata_t     [POINTS_PER_CYCLE-1:0]    out_points,
-    output frame_tag_t                           out_tag,
-    output logic                                 disagree
+    input  logic                              clk,
+    input  logic       [                 2:0] rst_n,
+    input  logic                              in_valid,
+    input  cdata_t     [POINTS_PER_CYCLE-1:0] in_points,
+    input  frame_tag_t                        in_tag,
+    output logic                              out_valid,
+    output cdata_t     [POINTS_PER_CYCLE-1:0] out_points,
+    output frame_tag_t                        out_tag,
+    output logic                              disagree
 );
 
   typedef struct packed {
@@ -20,8 +20,8 @@ module elb_chan_fft_butterfly
     frame_tag_t tag;
   } flow_t;
 
-  flow_t                             flow_d;
-  flow_t                             flow_q;
+  flow_t                         flow_d;
+  flow_t                         flow_q;
   cdata_t [POINTS_PER_CYCLE-1:0] point_d;
   cdata_t [POINTS_PER_CYCLE-1:0] point_q;
 

@@ -55,8 +55,8 @@ module elb_chan_fft_rotate
   flow_t                         flow_s2;
   flow_t                         flow_out_d;
   flow_t                         flow_s3;
-  logic  [                  2:0] stage_disagree;
-  logic  [                  2:0] stage_enable;
+  logic   [                 2:0] stage_disagree;
+  logic   [                 2:0] stage_enable;
   cdata_t [POINTS_PER_CYCLE-1:0] rotated;
   cdata_t [POINTS_PER_CYCLE-1:0] point_s3;
 
@@ -149,8 +149,13 @@ module elb_chan_fft_rotate
 
   // Last register of the exact points, which also takes the pass points
   for (genvar index = 0; index < POINTS_PER_CYCLE; index++) begin : g_last
-    if (exponent(index) == NO_TWIDDLE || exponent(index) == 0 || exponent(index) == QUARTER)
-    begin : g_register
+    if (exponent(
+            index
+        ) == NO_TWIDDLE || exponent(
+            index
+        ) == 0 || exponent(
+            index
+        ) == QUARTER) begin : g_register
       always_ff @(posedge clk) begin
         if (flow_s2.valid) begin
           point_s3[index] <= rotated[index];

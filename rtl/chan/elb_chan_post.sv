@@ -9,18 +9,18 @@ module elb_chan_post
   import elb_chan_pkg::*;
   import elb_chan_table_pkg::*;
 (
-    input  logic                                                       clk,
-    input  logic        [                       2:0]                   rst_n,
-    input  logic                                                       fft_post_valid,
-    input  cdata_t      [      POINTS_PER_CYCLE-1:0]                   fft_post_bins,
-    input  frame_tag_t                                                 fft_post_tag,
-    input  logic        [              CHANNELS-1:0][      GAIN_W-1:0] regs_post_gain,
-    input  logic        [              CHANNELS-1:0]                   regs_post_mask,
-    output logic                                                       post_corner_valid,
-    output out_sample_t [                 PORTS-1:0][SET_CHANNELS-1:0] post_corner_samples,
-    output set_tag_t    [                 PORTS-1:0]                   post_corner_tag,
-    output logic        [$clog2(POINTS_PER_CYCLE+1)-1:0]               post_regs_saturations,
-    output logic                                                       post_disagree
+    input  logic                                                           clk,
+    input  logic        [                           2:0]                   rst_n,
+    input  logic                                                           fft_post_valid,
+    input  cdata_t      [          POINTS_PER_CYCLE-1:0]                   fft_post_bins,
+    input  frame_tag_t                                                     fft_post_tag,
+    input  logic        [                  CHANNELS-1:0][      GAIN_W-1:0] regs_post_gain,
+    input  logic        [                  CHANNELS-1:0]                   regs_post_mask,
+    output logic                                                           post_corner_valid,
+    output out_sample_t [                     PORTS-1:0][SET_CHANNELS-1:0] post_corner_samples,
+    output set_tag_t    [                     PORTS-1:0]                   post_corner_tag,
+    output logic        [$clog2(POINTS_PER_CYCLE+1)-1:0]                   post_regs_saturations,
+    output logic                                                           post_disagree
 );
 
   localparam int unsigned PAIRS = POINTS_PER_CYCLE / 2;
@@ -94,59 +94,59 @@ module elb_chan_post
     return PAIRS + (CHANNELS - channel) / 2;
   endfunction
 
-  flow_t       [            STAGES:0]                   flow;
-  logic        [            STAGES:1]                   flow_disagree;
-  set_flow_t                                            set_flow_d;
-  set_flow_t                                            set_flow_s11;
-  logic                                                 set_disagree;
-  shadow_t                                              shadow_d;
-  shadow_t                                              shadow_q;
-  logic                                                 shadow_load;
-  logic                                                 shadow_disagree;
-  logic                                                 second_set;
-  logic        [                 2:0]                   twiddle_enable;
-  logic        [                 2:0]                   gain_enable;
+  flow_t       [              STAGES:0]                   flow;
+  logic        [              STAGES:1]                   flow_disagree;
+  set_flow_t                                              set_flow_d;
+  set_flow_t                                              set_flow_s11;
+  logic                                                   set_disagree;
+  shadow_t                                                shadow_d;
+  shadow_t                                                shadow_q;
+  logic                                                   shadow_load;
+  logic                                                   shadow_disagree;
+  logic                                                   second_set;
+  logic        [                   2:0]                   twiddle_enable;
+  logic        [                   2:0]                   gain_enable;
 
-  cdata_t      [               PAIRS-1:0]               own_s1;
-  cdata_t      [               PAIRS-1:0]               mirror_s1;
-  cdata_t                                               centre_s1;
-  csplit_t     [               PAIRS-1:0]               sum_s2;
-  csplit_t     [               PAIRS-1:0]               difference_s2;
-  csplit_t                                              centre_s2;
-  csplit_t     [               PAIRS-1:0]               sum_s3;
-  csplit_t     [               PAIRS-1:0]               sum_s4;
-  csplit_t     [               PAIRS-1:0]               sum_s5;
-  csplit_t                                              centre_s3;
-  csplit_t                                              centre_s4;
-  csplit_t                                              centre_s5;
-  split_t      [               PAIRS-1:0]               turned_re_s5;
-  split_t      [               PAIRS-1:0]               turned_im_s5;
-  split_t      [               PAIRS-1:0]               turned_im_mirror_s5;
-  split_t      [    POINTS_PER_CYCLE-1:0]               i_d;
-  split_t      [    POINTS_PER_CYCLE-1:0]               q_d;
-  split_t      [    POINTS_PER_CYCLE-1:0]               i_s6;
-  split_t      [    POINTS_PER_CYCLE-1:0]               q_s6;
-  logic        [    POINTS_PER_CYCLE-1:0][GAIN_W-1:0]   lane_gain;
-  logic        [    POINTS_PER_CYCLE-1:0]               counted_d;
-  logic        [    POINTS_PER_CYCLE-1:0]               counted_s7;
-  logic        [    POINTS_PER_CYCLE-1:0]               counted_s8;
-  logic        [    POINTS_PER_CYCLE-1:0]               counted_s9;
-  rounded_t    [    POINTS_PER_CYCLE-1:0]               rounded_i_s9;
-  rounded_t    [    POINTS_PER_CYCLE-1:0]               rounded_q_s9;
-  out_sample_t [    POINTS_PER_CYCLE-1:0]               sample_d;
-  logic        [  SATURATION_COUNT_W-1:0]               count_d;
-  out_sample_t [    POINTS_PER_CYCLE-1:0]               sample_s10;
-  logic        [  SATURATION_COUNT_W-1:0]               count_s10;
-  out_sample_t [    POINTS_PER_CYCLE-1:0]               even_s11;
-  out_sample_t [        SET_CHANNELS-1:0]               odd_s11;
-  out_sample_t [               PORTS-1:0][SET_CHANNELS-1:0] set_d;
-  out_sample_t [               PORTS-1:0][SET_CHANNELS-1:0] set_s11;
+  cdata_t      [             PAIRS-1:0]                   own_s1;
+  cdata_t      [             PAIRS-1:0]                   mirror_s1;
+  cdata_t                                                 centre_s1;
+  csplit_t     [             PAIRS-1:0]                   sum_s2;
+  csplit_t     [             PAIRS-1:0]                   difference_s2;
+  csplit_t                                                centre_s2;
+  csplit_t     [             PAIRS-1:0]                   sum_s3;
+  csplit_t     [             PAIRS-1:0]                   sum_s4;
+  csplit_t     [             PAIRS-1:0]                   sum_s5;
+  csplit_t                                                centre_s3;
+  csplit_t                                                centre_s4;
+  csplit_t                                                centre_s5;
+  split_t      [             PAIRS-1:0]                   turned_re_s5;
+  split_t      [             PAIRS-1:0]                   turned_im_s5;
+  split_t      [             PAIRS-1:0]                   turned_im_mirror_s5;
+  split_t      [  POINTS_PER_CYCLE-1:0]                   i_d;
+  split_t      [  POINTS_PER_CYCLE-1:0]                   q_d;
+  split_t      [  POINTS_PER_CYCLE-1:0]                   i_s6;
+  split_t      [  POINTS_PER_CYCLE-1:0]                   q_s6;
+  logic        [  POINTS_PER_CYCLE-1:0][      GAIN_W-1:0] lane_gain;
+  logic        [  POINTS_PER_CYCLE-1:0]                   counted_d;
+  logic        [  POINTS_PER_CYCLE-1:0]                   counted_s7;
+  logic        [  POINTS_PER_CYCLE-1:0]                   counted_s8;
+  logic        [  POINTS_PER_CYCLE-1:0]                   counted_s9;
+  rounded_t    [  POINTS_PER_CYCLE-1:0]                   rounded_i_s9;
+  rounded_t    [  POINTS_PER_CYCLE-1:0]                   rounded_q_s9;
+  out_sample_t [  POINTS_PER_CYCLE-1:0]                   sample_d;
+  logic        [SATURATION_COUNT_W-1:0]                   count_d;
+  out_sample_t [  POINTS_PER_CYCLE-1:0]                   sample_s10;
+  logic        [SATURATION_COUNT_W-1:0]                   count_s10;
+  out_sample_t [  POINTS_PER_CYCLE-1:0]                   even_s11;
+  out_sample_t [      SET_CHANNELS-1:0]                   odd_s11;
+  out_sample_t [             PORTS-1:0][SET_CHANNELS-1:0] set_d;
+  out_sample_t [             PORTS-1:0][SET_CHANNELS-1:0] set_s11;
 
   // Stage 1: each pair unit takes its own bin and its mirror bin
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair_in
     always_ff @(posedge clk) begin
       if (flow[0].valid) begin
-        own_s1[pair]    <= fft_post_bins[pair];
+        own_s1[pair] <= fft_post_bins[pair];
         mirror_s1[pair] <= fft_post_tag.half ? fft_post_bins[POINTS_PER_CYCLE-1-pair]
                                              : fft_post_bins[(POINTS_PER_CYCLE-pair)%POINTS_PER_CYCLE];
       end
@@ -176,8 +176,9 @@ module elb_chan_post
 
   // Stages 3 to 5: T = D W64^c with the channel of the pair in this part. The sums and
   // channel 16 wait alongside.
-  assign twiddle_enable = {flow[STAGE_TWIDDLE-1].valid, flow[STAGE_TWIDDLE-2].valid,
-                           flow[STAGE_SPLIT_IN].valid};
+  assign twiddle_enable = {
+    flow[STAGE_TWIDDLE-1].valid, flow[STAGE_TWIDDLE-2].valid, flow[STAGE_SPLIT_IN].valid
+  };
 
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair_twiddle
     localparam twiddle_t EVEN_COS = W64_COS[2*pair];
@@ -303,7 +304,9 @@ module elb_chan_post
   );
 
   // Stages 7 to 9: gain products
-  assign gain_enable = {flow[STAGE_GAIN-1].valid, flow[STAGE_GAIN-2].valid, flow[STAGE_SPLIT].valid};
+  assign gain_enable = {
+    flow[STAGE_GAIN-1].valid, flow[STAGE_GAIN-2].valid, flow[STAGE_SPLIT].valid
+  };
 
   for (genvar lane = 0; lane < POINTS_PER_CYCLE; lane++) begin : g_lane_gain
     localparam int unsigned EVEN_CHANNEL = lane_channel(0, lane);
@@ -417,8 +420,12 @@ module elb_chan_post
   always_comb begin
     set_flow_d = '0;
     if (flow[STAGE_SATURATION].valid && flow[STAGE_SATURATION].tag.half) begin
-      set_flow_d = '{valid: 1'b1, set: 1'b0, frame: flow[STAGE_SATURATION].tag.frame,
-                     history_ok: flow[STAGE_SATURATION].tag.history_ok};
+      set_flow_d = '{
+          valid: 1'b1,
+          set: 1'b0,
+          frame: flow[STAGE_SATURATION].tag.frame,
+          history_ok: flow[STAGE_SATURATION].tag.history_ok
+      };
     end else if (second_set) begin
       set_flow_d = set_flow_s11;
       set_flow_d.set = 1'b1;
@@ -453,13 +460,16 @@ module elb_chan_post
   end
 
   // Outputs
-  assign post_corner_valid = set_flow_s11.valid;
+  assign post_corner_valid   = set_flow_s11.valid;
   assign post_corner_samples = set_s11;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port_tag
-    assign post_corner_tag[port] = '{set: set_flow_s11.set, frame: set_flow_s11.frame,
-                                     history_ok: set_flow_s11.history_ok,
-                                     mask: shadow_q.mask[port*PORT_CHANNELS+:PORT_CHANNELS]};
+    assign post_corner_tag[port] = '{
+            set: set_flow_s11.set,
+            frame: set_flow_s11.frame,
+            history_ok: set_flow_s11.history_ok,
+            mask: shadow_q.mask[port*PORT_CHANNELS+:PORT_CHANNELS]
+        };
   end
 
   assign post_disagree = |flow_disagree || shadow_disagree || set_disagree;

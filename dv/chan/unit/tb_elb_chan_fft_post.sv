@@ -7,43 +7,43 @@ module tb_elb_chan_fft_post;
   localparam int unsigned DRAIN_CYCLES = 60;
   localparam int unsigned VALUE_W = 1024;
 
-  logic                                                     clk;
-  logic        [                 2:0]                       rst_n;
-  logic                                                     pfb_fft_valid;
-  cdata_t      [POINTS_PER_CYCLE-1:0]                       pfb_fft_points;
-  frame_tag_t                                               pfb_fft_tag;
-  logic                                                     fft_post_valid;
-  cdata_t      [POINTS_PER_CYCLE-1:0]                       fft_post_bins;
-  frame_tag_t                                               fft_post_tag;
-  logic                                                     fft_disagree;
-  logic                                                     bench_post_valid;
-  cdata_t      [POINTS_PER_CYCLE-1:0]                       bench_post_bins;
-  frame_tag_t                                               bench_post_tag;
-  logic                                                     post_valid;
-  cdata_t      [POINTS_PER_CYCLE-1:0]                       post_bins;
-  frame_tag_t                                               post_tag;
-  logic        [        CHANNELS-1:0][GAIN_W-1:0]           regs_post_gain;
-  logic        [        CHANNELS-1:0]                       regs_post_mask;
-  logic                                                     post_corner_valid;
-  out_sample_t [           PORTS-1:0][SET_CHANNELS-1:0]     post_corner_samples;
-  set_tag_t    [           PORTS-1:0]                       post_corner_tag;
-  logic        [$clog2(POINTS_PER_CYCLE+1)-1:0]             post_regs_saturations;
-  logic                                                     post_disagree;
+  logic                                                           clk;
+  logic        [                           2:0]                   rst_n;
+  logic                                                           pfb_fft_valid;
+  cdata_t      [          POINTS_PER_CYCLE-1:0]                   pfb_fft_points;
+  frame_tag_t                                                     pfb_fft_tag;
+  logic                                                           fft_post_valid;
+  cdata_t      [          POINTS_PER_CYCLE-1:0]                   fft_post_bins;
+  frame_tag_t                                                     fft_post_tag;
+  logic                                                           fft_disagree;
+  logic                                                           bench_post_valid;
+  cdata_t      [          POINTS_PER_CYCLE-1:0]                   bench_post_bins;
+  frame_tag_t                                                     bench_post_tag;
+  logic                                                           post_valid;
+  cdata_t      [          POINTS_PER_CYCLE-1:0]                   post_bins;
+  frame_tag_t                                                     post_tag;
+  logic        [                  CHANNELS-1:0][      GAIN_W-1:0] regs_post_gain;
+  logic        [                  CHANNELS-1:0]                   regs_post_mask;
+  logic                                                           post_corner_valid;
+  out_sample_t [                     PORTS-1:0][SET_CHANNELS-1:0] post_corner_samples;
+  set_tag_t    [                     PORTS-1:0]                   post_corner_tag;
+  logic        [$clog2(POINTS_PER_CYCLE+1)-1:0]                   post_regs_saturations;
+  logic                                                           post_disagree;
 
-  string  case_dir;
-  int     stimulus_file;
-  int     config_file;
-  int     fft_file;
-  int     post_file;
-  int     saturation_file;
-  int     errors = 0;
-  int     fft_checked = 0;
-  int     sets_checked = 0;
-  int     upsets_wanted = 0;
-  int     upsets_done = 0;
-  int     disagree_seen = 0;
-  longint saturations = 0;
-  logic   upset_active = 1'b0;
+  string                                                          case_dir;
+  int                                                             stimulus_file;
+  int                                                             config_file;
+  int                                                             fft_file;
+  int                                                             post_file;
+  int                                                             saturation_file;
+  int                                                             errors = 0;
+  int                                                             fft_checked = 0;
+  int                                                             sets_checked = 0;
+  int                                                             upsets_wanted = 0;
+  int                                                             upsets_done = 0;
+  int                                                             disagree_seen = 0;
+  longint                                                         saturations = 0;
+  logic                                                           upset_active = 1'b0;
 
   elb_chan_fft u_fft (
       .clk           (clk),
@@ -59,8 +59,8 @@ module tb_elb_chan_fft_post;
 
   // Bins from the bench go straight into the post stage, for the rounding ties
   assign post_valid = bench_post_valid || fft_post_valid;
-  assign post_bins = bench_post_valid ? bench_post_bins : fft_post_bins;
-  assign post_tag = bench_post_valid ? bench_post_tag : fft_post_tag;
+  assign post_bins  = bench_post_valid ? bench_post_bins : fft_post_bins;
+  assign post_tag   = bench_post_valid ? bench_post_tag : fft_post_tag;
 
   elb_chan_post u_post (
       .clk                  (clk),
@@ -143,7 +143,9 @@ module tb_elb_chan_fft_post;
     rst_n = '1;
     @(negedge clk);
 
-    while ($fscanf(stimulus_file, "%d", kind) == 1) begin
+    while ($fscanf(
+        stimulus_file, "%d", kind
+    ) == 1) begin
       pfb_fft_valid = kind == 1;
       bench_post_valid = kind == 2;
       pfb_fft_points = 'x;
@@ -181,8 +183,8 @@ module tb_elb_chan_fft_post;
     if ($fscanf(post_file, "%d", spare) == 1) fail("post sets expected but never seen");
     if (upsets_wanted > 0 && upsets_done < upsets_wanted) fail("fewer upsets injected than asked");
     if (upsets_done > 0 && disagree_seen < upsets_done) fail("an upset raised no disagree flag");
-    $display("fft parts checked %0d, post sets checked %0d, saturations %0d, upsets %0d", fft_checked,
-             sets_checked, saturations, upsets_done);
+    $display("fft parts checked %0d, post sets checked %0d, saturations %0d, upsets %0d",
+             fft_checked, sets_checked, saturations, upsets_done);
     if (errors == 0 && sets_checked > 0) begin
       $display("TEST PASSED");
     end else begin
@@ -202,8 +204,13 @@ module tb_elb_chan_fft_post;
       history_ok = read_value(fft_file, "fft");
       if (fft_post_tag.half != part[0] || fft_post_tag.frame != frame[FRAME_W-1:0]
           || fft_post_tag.history_ok != history_ok[0]) begin
-        fail($sformatf("FFT tag %p, expected part %0d frame %0d history_ok %0d", fft_post_tag, part, frame,
-                       history_ok));
+        fail($sformatf(
+             "FFT tag %p, expected part %0d frame %0d history_ok %0d",
+             fft_post_tag,
+             part,
+             frame,
+             history_ok
+             ));
       end
       for (int unsigned index = 0; index < POINTS_PER_CYCLE; index++) begin
         longint re;
@@ -211,8 +218,15 @@ module tb_elb_chan_fft_post;
         re = read_value(fft_file, "fft");
         im = read_value(fft_file, "fft");
         if (fft_post_bins[index].re != DATA_W'(re) || fft_post_bins[index].im != DATA_W'(im)) begin
-          fail($sformatf("FFT part %0d bin %0d: got (%0d, %0d), expected (%0d, %0d)", part, index,
-                         fft_post_bins[index].re, fft_post_bins[index].im, re, im));
+          fail($sformatf(
+               "FFT part %0d bin %0d: got (%0d, %0d), expected (%0d, %0d)",
+               part,
+               index,
+               fft_post_bins[index].re,
+               fft_post_bins[index].im,
+               re,
+               im
+               ));
         end
       end
       fft_checked++;
@@ -238,8 +252,14 @@ module tb_elb_chan_fft_post;
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (post_corner_tag[port].set != set[0] || post_corner_tag[port].frame != frame[FRAME_W-1:0]
             || post_corner_tag[port].history_ok != history_ok[0]) begin
-          fail($sformatf("port %0d set tag %p, expected set %0d frame %0d history_ok %0d", port,
-                         post_corner_tag[port], set, frame, history_ok));
+          fail($sformatf(
+               "port %0d set tag %p, expected set %0d frame %0d history_ok %0d",
+               port,
+               post_corner_tag[port],
+               set,
+               frame,
+               history_ok
+               ));
         end
       end
       for (int unsigned port = 0; port < PORTS; port++) begin
@@ -255,9 +275,17 @@ module tb_elb_chan_fft_post;
           i = read_value(post_file, "post");
           q = read_value(post_file, "post");
           if (post_corner_samples[port][index].i != OUT_W'(i) || post_corner_samples[port][index].q != OUT_W'(q)) begin
-            fail($sformatf("frame %0d set %0d port %0d sample %0d: got (%0d, %0d), expected (%0d, %0d)", frame,
-                           set, port, index, post_corner_samples[port][index].i,
-                           post_corner_samples[port][index].q, i, q));
+            fail($sformatf(
+                 "frame %0d set %0d port %0d sample %0d: got (%0d, %0d), expected (%0d, %0d)",
+                 frame,
+                 set,
+                 port,
+                 index,
+                 post_corner_samples[port][index].i,
+                 post_corner_samples[port][index].q,
+                 i,
+                 q
+                 ));
           end
         end
       end
@@ -265,8 +293,12 @@ module tb_elb_chan_fft_post;
         longint count;
         count = read_value(saturation_file, "saturation");
         if (saturations_q[0] + saturations_q[1] != count) begin
-          fail($sformatf("frame %0d: %0d saturations, expected %0d", frame, saturations_q[0] + saturations_q[1],
-                         count));
+          fail($sformatf(
+               "frame %0d: %0d saturations, expected %0d",
+               frame,
+               saturations_q[0] + saturations_q[1],
+               count
+               ));
         end
       end
       // The next group's gains and mask, once this group's shadow is loaded

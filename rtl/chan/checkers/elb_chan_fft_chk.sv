@@ -25,10 +25,15 @@ module elb_chan_fft_chk
   function automatic bit first_stage_fits(cdata_t [POINTS_PER_CYCLE-1:0] low_points,
                                           cdata_t [POINTS_PER_CYCLE-1:0] high_points);
     for (int unsigned index = 0; index < POINTS_PER_CYCLE; index++) begin
-      if (!fits(wide_t'(low_points[index].re) + wide_t'(high_points[index].re))
-          || !fits(wide_t'(low_points[index].im) + wide_t'(high_points[index].im))
-          || !fits(wide_t'(low_points[index].re) - wide_t'(high_points[index].re))
-          || !fits(wide_t'(low_points[index].im) - wide_t'(high_points[index].im))) begin
+      if (!fits(
+              wide_t'(low_points[index].re) + wide_t'(high_points[index].re)
+          ) || !fits(
+              wide_t'(low_points[index].im) + wide_t'(high_points[index].im)
+          ) || !fits(
+              wide_t'(low_points[index].re) - wide_t'(high_points[index].re)
+          ) || !fits(
+              wide_t'(low_points[index].im) - wide_t'(high_points[index].im)
+          )) begin
         return 1'b0;
       end
     end
@@ -44,23 +49,34 @@ module elb_chan_fft_chk
   a_drain :
   assert property (@(posedge clk) disable iff (!rst_n[0])
     pair |-> ##LATENCY (fft_post_valid && !fft_post_tag.half
-        && fft_post_tag.frame == $past(pfb_fft_tag.frame, LATENCY)
-        && fft_post_tag.history_ok == $past(pfb_fft_tag.history_ok, LATENCY))
-      ##1 (fft_post_valid && fft_post_tag.half && $stable(fft_post_tag.frame)
-        && $stable(fft_post_tag.history_ok)));
+        && fft_post_tag.frame == $past(
+      pfb_fft_tag.frame, LATENCY
+  ) && fft_post_tag.history_ok == $past(
+      pfb_fft_tag.history_ok, LATENCY
+  )) ##1 (fft_post_valid && fft_post_tag.half && $stable(
+      fft_post_tag.frame
+  ) && $stable(
+      fft_post_tag.history_ok
+  )));
 
   // Nothing leaves that was not formed
   a_no_extra_part0 :
   assert property (@(posedge clk) disable iff (!rst_n[0])
-    fft_post_valid && !fft_post_tag.half |-> $past(pair, LATENCY));
+    fft_post_valid && !fft_post_tag.half |-> $past(
+      pair, LATENCY
+  ));
 
   a_no_extra_part1 :
   assert property (@(posedge clk) disable iff (!rst_n[0])
-    fft_post_valid && fft_post_tag.half |-> $past(fft_post_valid && !fft_post_tag.half));
+    fft_post_valid && fft_post_tag.half |-> $past(
+      fft_post_valid && !fft_post_tag.half
+  ));
 
   // The first stage stays within the data width
   a_first_stage_range :
-  assert property (@(posedge clk) disable iff (!rst_n[0]) formed_valid |-> first_stage_fits(low, high));
+  assert property (@(posedge clk) disable iff (!rst_n[0]) formed_valid |-> first_stage_fits(
+      low, high
+  ));
 
   // A half that meets a waiting half of the other kind with another frame number
   c_mismatched_half :

@@ -4,10 +4,10 @@ module elb_chan_fft_range_chk
 #(
     parameter int unsigned SPAN = 8
 ) (
-    input logic                              clk,
-    input logic       [                 2:0] rst_n,
-    input logic                              in_valid,
-    input cdata_t     [POINTS_PER_CYCLE-1:0] in_points
+    input logic                          clk,
+    input logic   [                 2:0] rst_n,
+    input logic                          in_valid,
+    input cdata_t [POINTS_PER_CYCLE-1:0] in_points
 );
 
   typedef logic signed [DATA_W+1:0] wide_t;
