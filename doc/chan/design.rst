@@ -262,6 +262,13 @@ tag, and the gain and mask shadow, is an ``elb_tmr_reg_mon``, and the units'
      - 6
      - the set stage: valid, set, frame, ``history_ok``
 
+The data registers are single copies. An upset in one corrupts the frame it
+holds and nothing after it. For a datapath upset test, ``u_fft.u_butterfly2.point_q``
+(``cdata_t [15:0]``, packed, 768 bits) holds one half of a frame after span 8,
+and ``u_post.sample_s10`` (``out_sample_t [15:0]``, packed, 512 bits) holds the
+16 saturated samples of one part. A bit of the first changes the FFT output of
+one part of one frame, a bit of the second one sample of one channel.
+
 Unit bench
 ~~~~~~~~~~
 
