@@ -57,6 +57,8 @@ class elb_chan_env;
   // Upsets applied: counted disagreements that UPSETS must show
   longint unsigned upsets_expected;
   longint unsigned upsets_clear_cycle;
+  // A flipped data bit may push a sample into saturation, which the model cannot know
+  bit saturations_open;
 
   function new(virtual elb_chan_sys_if sys, virtual elb_chan_in_if in,
                virtual elb_chan_out_if out0, virtual elb_chan_out_if out1,
@@ -89,6 +91,7 @@ class elb_chan_env;
     record_samples = 1'b0;
     upsets_expected = 0;
     upsets_clear_cycle = 0;
+    saturations_open = 1'b0;
     input_busy = 1'b0;
   endfunction
 
@@ -445,6 +448,7 @@ class elb_chan_env;
       read_range(n == 0 ? REG_DROPS0 : REG_DROPS1, drop_low, drop_high, $sformatf("DROPS%0d", n));
     end
     model.saturation_range(model.saturation_clear_cycle, sat_low, sat_high);
+    if (saturations_open) sat_high = 32'hFFFF_FFFF;
     read_range(REG_SATURATIONS, sat_low, sat_high, "SATURATIONS");
     read_check(REG_UPSETS, 32'(upsets_expected), "UPSETS");
 
@@ -457,6 +461,7 @@ class elb_chan_env;
       if (drop_high != 0) alarm_high[ALARM_OVERFLOW0+n] = 1'b1;
     end
     model.saturation_range(model.alarm_clear_cycle[ALARM_SATURATION], sat_low, sat_high);
+    if (saturations_open) sat_high = 1;
     if (sat_low != 0) alarm_low[ALARM_SATURATION] = 1'b1;
     if (sat_high != 0) alarm_high[ALARM_SATURATION] = 1'b1;
     read(REG_ALARM, value);

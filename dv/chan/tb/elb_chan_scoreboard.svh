@@ -244,9 +244,10 @@ class elb_chan_scoreboard;
     return data_only_free || seen.data == expected.data;
   endfunction
 
+  // A datapath or RAM upset can only reach groups whose input had begun before it
   function bit upset_near(elb_chan_group group, longint unsigned cycle);
     foreach (upset_cycles[i])
-    if (upset_cycles[i] + 48 >= group.first_cycle && upset_cycles[i] <= cycle) return 1'b1;
+    if (upset_cycles[i] + 2 >= group.first_cycle && upset_cycles[i] <= cycle) return 1'b1;
     return 1'b0;
   endfunction
 

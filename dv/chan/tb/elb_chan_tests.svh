@@ -545,6 +545,30 @@ task automatic chan_test_upset_ram(elb_chan_env env);
   $display("upset_ram: %0d beats differed in data inside the upset groups", env.scoreboard.upset_mismatches);
 endtask
 
+// Flips in the datapath registers that the design notes name: only the beats of the frame in
+// flight may change, in data only
+task automatic chan_test_upset_data(elb_chan_env env);
+  int sites[$];
+  chan_begin(env);
+  chan_upset_sites(CHAN_UPSET_DATA, sites);
+  env.signal.add_noise_band(0.0, 640.0, 2000.0);
+  env.signal.white_amplitude = 16;
+  env.gap_percent = 10;
+  env.gap_max = 2;
+  env.saturations_open = 1'b1;
+  chan_push_groups(env, 60);
+  repeat (80) @(env.sys.mon_cb);
+  for (int i = 0; i < 48 && sites.size() != 0; i++) begin
+    repeat ($urandom_range(20, 4)) @(env.sys.mon_cb);
+    env.scoreboard.upset_cycles.push_back(env.cycle + 1);
+    chan_upset_inject(sites[$urandom_range(sites.size() - 1)], 0, $urandom());
+  end
+  env.finish();
+  $display("upset_data: %0d beats differed in data inside the upset groups",
+           env.scoreboard.upset_mismatches);
+  if (env.scoreboard.upset_mismatches == 0) env.fail("no datapath upset reached the output");
+endtask
+
 // Block lengths other than the group: 5, 0 (no checks), 1 and 32
 task automatic chan_test_block_len(elb_chan_env env);
   int unsigned lengths[4] = '{5, 0, 1, 32};
@@ -609,6 +633,7 @@ task automatic chan_run_test(string name, elb_chan_env env, output bit known);
     "chan_regs": chan_test_regs(env);
     "chan_upset_tmr": chan_test_upset_tmr(env);
     "chan_upset_ram": chan_test_upset_ram(env);
+    "chan_upset_data": chan_test_upset_data(env);
     "chan_block_len": chan_test_block_len(env);
     "chan_impulse": chan_test_impulse(env);
     default: known = 1'b0;

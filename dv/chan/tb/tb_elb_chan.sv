@@ -59,6 +59,41 @@ module tb_elb_chan
       .status        (sys_if.status)
   );
 
+  // Datapath registers that the design notes name for upset tests, one copy each. A flipped
+  // bit stays until the register loads again, as an upset would.
+  int data_site_fft;
+  int data_site_post;
+
+  initial begin
+    data_site_fft  = chan_upset_register("u_dut.u_fft.u_butterfly2.point_q", $bits(cdata_t) *
+                                         POINTS_PER_CYCLE, CHAN_UPSET_DATA);
+    data_site_post = chan_upset_register("u_dut.u_post.sample_s10", $bits(out_sample_t) *
+                                         PORT_CHANNELS, CHAN_UPSET_DATA);
+  end
+
+  always begin
+    cdata_t [POINTS_PER_CYCLE-1:0] flipped_points;
+    out_sample_t [PORT_CHANNELS-1:0] flipped_samples;
+    @(chan_upset_go);
+    if (chan_upset_target == data_site_fft) begin
+      @(posedge clk);
+      #1;
+      flipped_points = u_dut.u_fft.u_butterfly2.point_q ^ ($bits(flipped_points))'(1) << chan_upset_bit;
+      force u_dut.u_fft.u_butterfly2.point_q = flipped_points;
+      @(negedge clk);
+      release u_dut.u_fft.u_butterfly2.point_q;
+      chan_upset_done++;
+    end else if (chan_upset_target == data_site_post) begin
+      @(posedge clk);
+      #1;
+      flipped_samples = u_dut.u_post.sample_s10 ^ ($bits(flipped_samples))'(1) << chan_upset_bit;
+      force u_dut.u_post.sample_s10 = flipped_samples;
+      @(negedge clk);
+      release u_dut.u_post.sample_s10;
+      chan_upset_done++;
+    end
+  end
+
   elb_chan_env env;
 
   initial begin
