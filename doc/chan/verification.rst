@@ -42,9 +42,10 @@ Testbench
        white noise and impulses at 1280 MS/s, and the block marks with early,
        missing and late starts, misplaced ends and breaks
    * - upset taps
-     - ``elb_chan_upset.svh``
+     - ``elb_chan_upset.svh``, ``tb_elb_chan.sv``
      - a tap bound into every ``elb_tmr_reg_mon`` and every RAM macro, each
-       registering its own path
+       registering its own path, and taps on the two datapath registers that
+       the design notes name for upset tests
    * - tests
      - ``elb_chan_tests.svh``
      - the tests below, selected by ``+TEST=``
@@ -61,7 +62,10 @@ happens at a + ``ADMIT_CYCLES`` (both from ``elb_chan_pkg``).
 
 The arithmetic was checked against a separate Python implementation of the
 specification's formulas before the RTL existed: 1,312 output samples of a
-noisy input agreed bit for bit in both simulators.
+noisy input agreed bit for bit in both simulators. To see that the cycle rules
+are really exercised, copies of the model with the admission or the latch
+cycle moved by one were run against the design: every seed of
+``chan_ready_stalls`` and ``chan_mask_gain`` failed.
 
 Scoreboard rules
 ----------------
@@ -77,6 +81,14 @@ the new anchor reached the corner turn. A group sent while every slot was held
 is an error as well. A group with no enabled channel on a port is expected on
 that port neither as beats nor as a drop. The drops found this way are the
 expected ``DROPSn`` count and set the expected ``OVERFLOWn`` alarm.
+
+The monitor also checks the ports themselves. ``s_axis_tready``, both
+``tvalid`` and ``apb_pready`` must be low while ``rst_n`` is low and at the
+first two edges after it rises, and ``s_axis_tready`` high from then on. The
+``status`` port must show, one edge later, the word of every ``STATUS`` read.
+The reset is asserted with a falling edge 1 ns into every run. From a random
+initial state a reset net that starts low never falls, so the first edge of a
+run is not checked.
 
 The latency is checked on every group whose port had sent all older groups
 by the group's last input beat plus ``LATENCY_CYCLES`` and whose ``tready``
@@ -98,9 +110,12 @@ disagreeing copy once. ``chan_upset_tmr`` does this once for every
 triplicated register of the block, in random order with random bits and
 copies, under traffic. Every output beat must still match the model, and
 ``UPSETS`` must read exactly the number of flips. A tap bound into each of the
-16 RAM macros flips one bit of one word; ``chan_upset_ram`` then lets the beats
-of groups that were in flight differ in ``tdata`` only, never in ``tdest``,
-``tuser`` or ``tlast``, and requires every later group to be exact.
+16 RAM macros flips one bit of one word, and ``chan_upset_data`` flips bits of
+``u_fft.u_butterfly2.point_q`` and ``u_post.sample_s10`` for one cycle. The
+scoreboard then lets the beats of groups whose input had begun before the
+upset differ in ``tdata`` only, never in ``tdest``, ``tuser`` or ``tlast``, and
+requires every later group to be exact. A flipped data bit can saturate a
+sample, so that test leaves ``SATURATIONS`` unchecked above the model's count.
 
 Tests
 -----
@@ -144,6 +159,11 @@ then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
      - stream
      - port 1 held off for 60 to 260 cycles at a time: whole groups dropped
        there and counted, port 0 never drops
+   * - ``chan_stall_budget``
+     - stream
+     - with the input back to back and all channels on, one port held off
+       once per burst for 32 cycles (``+STALL``), at each of the 16 phases
+       against the groups; the specification allows no lost group
    * - ``chan_input_stop``
      - stream
      - the input stops right after a group, six times; the group must leave
@@ -189,7 +209,10 @@ then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
      - one flip in one copy of every triplicated register under traffic
    * - ``chan_upset_ram``
      - upset
-     - 24 flips in corner-turn RAM words under random ``tready``
+     - 48 flips in corner-turn RAM words under random ``tready``
+   * - ``chan_upset_data``
+     - upset
+     - 48 flips in the FFT and post-stage data registers under traffic
 
 Running
 -------
@@ -207,5 +230,6 @@ Not covered
 The counters stopping at 0xFFFFFFFF, an alarm set and cleared on the same
 edge, and a counter cleared on the edge of a count are not reached by any
 test, because the testbench cannot place a write on those edges without
-reading internal signals. Upsets of datapath flops other than the RAM words
-are not injected yet.
+reading internal signals. Neither is a ``BLOCK_LEN`` written below a position
+already counted, nor a ``REALIGN`` written while the block is disabled. The
+filter's history register is not upset, because no name for it is given.
