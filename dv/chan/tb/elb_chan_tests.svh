@@ -201,9 +201,9 @@ task automatic chan_test_stall_budget(elb_chan_env env);
     while (!(env.out[port].mon_cb.tvalid === 1'b1 && env.out[port].mon_cb.tuser === 1'b1 &&
              env.out[port].mon_cb.tready === 1'b1))
       @(env.sys.mon_cb);
-    repeat (phase) @(env.out[port].cb);
+    repeat (phase) @(env.sys.mon_cb);
     env.ready_hold[port] = 1'b1;
-    repeat (stall) @(env.out[port].cb);
+    repeat (stall) @(env.sys.mon_cb);
     env.ready_hold[port] = 1'b0;
     env.wait_input_done();
     repeat (LATENCY_LIMIT + 6 * BEATS_PER_GROUP) @(env.sys.mon_cb);
@@ -403,6 +403,10 @@ task automatic chan_test_reset(elb_chan_env env);
   env.gap_max = 3;
   env.ready_mode[0] = elb_chan_env::READY_RANDOM;
   env.ready_percent[0] = 85;
+  env.ready_mode[1] = elb_chan_env::READY_STALLS;
+  env.stall_min[1] = 20;
+  env.stall_max[1] = 80;
+  env.stall_every[1] = 40;
   for (int round = 0; round < 4; round++) begin
     bit [31:0] rdata;
     bit slverr;
