@@ -51,6 +51,7 @@ class elb_chan_scoreboard;
   // Datapath upsets: tdata may differ in groups whose input overlaps an upset
   longint unsigned upset_cycles[$];
   int unsigned     upset_mismatches;
+  int unsigned     upset_samples;
 
   function new(elb_chan_ref_model model);
     this.model = model;
@@ -61,6 +62,7 @@ class elb_chan_scoreboard;
     latency_seen_min = 1 << 30;
     latency_seen_max = -1;
     upset_mismatches = 0;
+    upset_samples = 0;
     flush(0);
   endfunction
 
@@ -309,7 +311,12 @@ class elb_chan_scoreboard;
       // Keep to the first candidate so that one fault gives one report
       foreach (active_expect[port][i]) active_expect[port][i].alive = (i == 0);
     end
-    if (tolerated) upset_mismatches++;
+    if (tolerated) begin
+      elb_chan_beat_t expected_beat = active_expect[port][0].beats[beat_count[port]];
+      upset_mismatches++;
+      for (int j = 0; j < SAMPLES_PER_BEAT; j++)
+        if (seen.data[32*j+:32] != expected_beat.data[32*j+:32]) upset_samples++;
+    end
     beat_count[port]++;
 
     if (seen.last) finish_group(port, cycle);

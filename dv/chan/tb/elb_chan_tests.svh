@@ -568,9 +568,13 @@ task automatic chan_test_upset_data(elb_chan_env env);
     chan_upset_inject(sites[$urandom_range(sites.size() - 1)], 0, $urandom());
   end
   env.finish();
-  $display("upset_data: %0d beats differed in data inside the upset groups",
-           env.scoreboard.upset_mismatches);
+  $display("upset_data: %0d beats, %0d samples differed in data inside the upset groups",
+           env.scoreboard.upset_mismatches, env.scoreboard.upset_samples);
   if (env.scoreboard.upset_mismatches == 0) env.fail("no datapath upset reached the output");
+  // One flip reaches one frame: at most every channel of one frame
+  if (env.scoreboard.upset_samples > CHANNELS * 48)
+    env.fail($sformatf("%0d samples changed by 48 upsets, more than one frame each",
+                       env.scoreboard.upset_samples));
 endtask
 
 // Block lengths other than the group: 5, 0 (no checks), 1 and 32
