@@ -5,7 +5,8 @@ The channelizer is verified at the top level by one class-based SystemVerilog
 testbench, ``tb_elb_chan``, written from the interface specification without
 reading the RTL of its units. A transaction-level reference model predicts
 every output beat bit for bit, which groups each port sends and which it may
-drop, the counters, the alarms and every APB response. The same testbench runs
+drop, the counters and the alarms, the error response of every APB access and
+the read data of every configuration register. The same testbench runs
 in the simulator and in Verilator, with the bound checkers of
 ``rtl/chan/checkers/`` compiled in.
 
@@ -223,6 +224,35 @@ them beside Elbeuf-TIADC's lists. To run a few, write them into a list in a
 folder of your own and pass ``CHAN_TESTS=<folder>`` (and ``TESTS`` pointing at
 a folder with no lists, to leave Elbeuf-TIADC's out). A failing test that
 stays open is listed in ``dv/chan/tests/known_issues.list`` with its reason.
+
+Results
+-------
+
+The last runs of the lists (``make test-sim`` and ``make test-verilator`` with
+the channelizer's lists only) gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Simulator
+     - Verilator
+   * - list lines passed
+     - 24 of 25
+     - 24 of 25
+   * - failing, in the known-issue list
+     - ``chan_stall_budget``
+     - ``chan_stall_budget``
+   * - latency, every checked group on both ports
+     - 34 cycles
+     - 34 cycles
+
+``chan_stall_budget`` loses one group at each of the 16 phases with a stall of
+31 or 32 cycles, and none with 30. Every one of those drops happens with all
+four slots held at the admission cycle, so the design follows the slot rule of
+the specification, and the 32 cycles stated beside it cannot be met under that
+rule. A sweep of five further seeds of every other test (90 runs, not in the
+lists) passed in the simulator.
 
 Not covered
 -----------
