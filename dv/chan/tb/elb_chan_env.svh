@@ -46,6 +46,8 @@ class elb_chan_env;
   longint unsigned last_input_cycle;
   bit status_pending;
   bit [31:0] status_read;
+  bit irq_pending;
+  bit irq_expected;
   bit hold_valid[PORTS];
   elb_chan_beat_t held_beat[PORTS];
 
@@ -283,6 +285,11 @@ class elb_chan_env;
         fail($sformatf("cycle %0d: status port 0x%08h, STATUS read one edge before 0x%08h", cycle,
                        sys.mon_cb.status, status_read));
       status_pending = 1'b0;
+      // alarm_irq follows every ALARM read one edge later, with the mask in force
+      if (irq_pending && sys.mon_cb.alarm_irq !== irq_expected)
+        fail($sformatf("cycle %0d: alarm_irq %0b, ALARM read one edge before gives %0b", cycle,
+                       sys.mon_cb.alarm_irq, irq_expected));
+      irq_pending = 1'b0;
 
       if (apb_vif.mon_cb.psel === 1'b1 && apb_vif.mon_cb.penable === 1'b1 &&
           apb_vif.mon_cb.pready === 1'b1) begin
@@ -326,6 +333,10 @@ class elb_chan_env;
       if (word == REG_STATUS) begin
         status_pending = 1'b1;
         status_read = rdata;
+      end
+      if (word == REG_ALARM) begin
+        irq_pending = 1'b1;
+        irq_expected = |(rdata[ALARM_W-1:0] & model.alarm_mask);
       end
       if (!mapped && rdata != 0)
         fail($sformatf("cycle %0d: read of unmapped 0x%03h returns 0x%08h, not 0", cycle, addr, rdata));

@@ -34,13 +34,13 @@ task automatic chan_wait_beat(elb_chan_env env, int unsigned beat, int unsigned 
   end
 endtask
 
-// Reads STATUS now and then while the input runs; the monitor checks the status port against
-// every read
+// Reads STATUS and ALARM now and then while the input runs; the monitor checks the status port
+// and alarm_irq against every read
 task automatic chan_poll_status(elb_chan_env env);
   bit [31:0] value;
   while (env.input_queue.size() > BEATS_PER_GROUP) begin
     repeat ($urandom_range(40, 5)) @(env.sys.mon_cb);
-    env.read(REG_STATUS, value);
+    env.read($urandom_range(1) ? REG_STATUS : REG_ALARM, value);
   end
 endtask
 
