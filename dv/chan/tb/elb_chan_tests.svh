@@ -144,6 +144,7 @@ task automatic chan_test_multitone_gaps(elb_chan_env env);
   env.gap_percent = 25;
   env.gap_max = 4;
   chan_push_groups(env, 60);
+  chan_poll_status(env);
   env.finish();
 endtask
 
@@ -260,6 +261,7 @@ task automatic chan_test_align_errors(elb_chan_env env);
     end
     chan_push_groups(env, 3);
   end
+  chan_poll_status(env);
   env.finish();
 endtask
 
