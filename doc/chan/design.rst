@@ -276,9 +276,9 @@ H + floor(L / 2^14) for integer H.
 The widest branch of the prototype has a coefficient magnitude sum of
 63,778 codes, so no branch output exceeds 127,556 in magnitude for any
 input, which needs 18 bits with sign. The sums above the rounding point are
-therefore formed modulo 2^19, which is exact, and the result is
+therefore formed modulo 2^18, which is exact, and the result is
 sign-extended to the 24-bit ``data_t``. An elaboration check recomputes the
-bound from the table. No adder in the filter is wider than 19 bits.
+bound from the table. The widest adder in the filter is the 19-bit low sum.
 
 .. list-table::
    :header-rows: 1

@@ -45,7 +45,7 @@ module elb_chan_pfb
 
   // Branch output, wide enough for every input code (checked below). The sums above the
   // rounding point are formed modulo 2^BRANCH_W, which is exact because the result fits.
-  localparam int unsigned BRANCH_W = 19;
+  localparam int unsigned BRANCH_W = 18;
 
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic [LOW_W-1:0] low_t;
