@@ -183,6 +183,37 @@ task automatic chan_test_ready_stalls(elb_chan_env env);
     env.fail($sformatf("port %0d dropped a group although always ready", 1 - port));
 endtask
 
+// The specification's stall budget: with the input back to back and all channels enabled, a
+// port held off for that many cycles loses no group, whatever the phase of the stall against
+// the groups. The length comes from +STALL (default 32).
+task automatic chan_test_stall_budget(elb_chan_env env);
+  int unsigned stall = 32;
+  int unsigned port = $urandom_range(1);
+  void'($value$plusargs("STALL=%d", stall));
+  chan_begin(env);
+  env.signal.add_noise_band(0.0, 640.0, 3000.0);
+  env.signal.white_amplitude = 16;
+  // One stall per burst of back-to-back input, the port drained in between. Phase 0 is the
+  // cycle in which the port takes a group's first beat.
+  for (int phase = 0; phase < BEATS_PER_GROUP; phase++) begin
+    chan_push_groups(env, 12);
+    repeat (4 * BEATS_PER_GROUP) @(env.sys.mon_cb);
+    while (!(env.out[port].mon_cb.tvalid === 1'b1 && env.out[port].mon_cb.tuser === 1'b1 &&
+             env.out[port].mon_cb.tready === 1'b1))
+      @(env.sys.mon_cb);
+    repeat (phase) @(env.sys.mon_cb);
+    env.ready_hold[port] = 1'b1;
+    repeat (stall) @(env.sys.mon_cb);
+    env.ready_hold[port] = 1'b0;
+    env.wait_input_done();
+    repeat (LATENCY_LIMIT + 6 * BEATS_PER_GROUP) @(env.sys.mon_cb);
+  end
+  env.finish();
+  if (env.scoreboard.drops_high[port] != 0)
+    env.fail($sformatf("port %0d lost %0d groups to single stalls of %0d cycles", port,
+                       env.scoreboard.drops_high[port], stall));
+endtask
+
 // The input stops right after a group's last beat: the group leaves in the fixed time
 task automatic chan_test_input_stop(elb_chan_env env);
   chan_begin(env);
@@ -372,6 +403,10 @@ task automatic chan_test_reset(elb_chan_env env);
   env.gap_max = 3;
   env.ready_mode[0] = elb_chan_env::READY_RANDOM;
   env.ready_percent[0] = 85;
+  env.ready_mode[1] = elb_chan_env::READY_STALLS;
+  env.stall_min[1] = 20;
+  env.stall_max[1] = 80;
+  env.stall_every[1] = 40;
   for (int round = 0; round < 4; round++) begin
     bit [31:0] rdata;
     bit slverr;
@@ -514,6 +549,30 @@ task automatic chan_test_upset_ram(elb_chan_env env);
   $display("upset_ram: %0d beats differed in data inside the upset groups", env.scoreboard.upset_mismatches);
 endtask
 
+// Flips in the datapath registers that the design notes name: only the beats of the frame in
+// flight may change, in data only
+task automatic chan_test_upset_data(elb_chan_env env);
+  int sites[$];
+  chan_begin(env);
+  chan_upset_sites(CHAN_UPSET_DATA, sites);
+  env.signal.add_noise_band(0.0, 640.0, 2000.0);
+  env.signal.white_amplitude = 16;
+  env.gap_percent = 10;
+  env.gap_max = 2;
+  env.saturations_open = 1'b1;
+  chan_push_groups(env, 60);
+  repeat (80) @(env.sys.mon_cb);
+  for (int i = 0; i < 48 && sites.size() != 0; i++) begin
+    repeat ($urandom_range(20, 4)) @(env.sys.mon_cb);
+    env.scoreboard.upset_cycles.push_back(env.cycle + 1);
+    chan_upset_inject(sites[$urandom_range(sites.size() - 1)], 0, $urandom());
+  end
+  env.finish();
+  $display("upset_data: %0d beats differed in data inside the upset groups",
+           env.scoreboard.upset_mismatches);
+  if (env.scoreboard.upset_mismatches == 0) env.fail("no datapath upset reached the output");
+endtask
+
 // Block lengths other than the group: 5, 0 (no checks), 1 and 32
 task automatic chan_test_block_len(elb_chan_env env);
   int unsigned lengths[4] = '{5, 0, 1, 32};
@@ -534,6 +593,14 @@ task automatic chan_test_block_len(elb_chan_env env);
     chan_push_groups(env, 5);
     env.push_beats($urandom_range(7));
   end
+
+  // A shorter length written while aligned runs on from the count as it stands
+  env.push_beats(32 + (3 + $urandom_range(8) + 32 - env.framer.position) % 32);
+  env.wait_input_done();
+  repeat (5) @(env.sys.mon_cb);
+  env.write(REG_BLOCK_LEN, 16);
+  env.framer.block_len = 16;
+  chan_push_groups(env, 5);
   env.finish();
 endtask
 
@@ -559,6 +626,7 @@ task automatic chan_run_test(string name, elb_chan_env env, output bit known);
     "chan_noise_ready": chan_test_noise_ready(env);
     "chan_ready_stalls": chan_test_ready_stalls(env);
     "chan_input_stop": chan_test_input_stop(env);
+    "chan_stall_budget": chan_test_stall_budget(env);
     "chan_align_errors": chan_test_align_errors(env);
     "chan_breaks": chan_test_breaks(env);
     "chan_enable": chan_test_enable(env);
@@ -569,6 +637,7 @@ task automatic chan_run_test(string name, elb_chan_env env, output bit known);
     "chan_regs": chan_test_regs(env);
     "chan_upset_tmr": chan_test_upset_tmr(env);
     "chan_upset_ram": chan_test_upset_ram(env);
+    "chan_upset_data": chan_test_upset_data(env);
     "chan_block_len": chan_test_block_len(env);
     "chan_impulse": chan_test_impulse(env);
     default: known = 1'b0;
