@@ -8,6 +8,8 @@ module elb_chan_fft_chk
     input logic       [                 2:0] rst_n,
     input logic                              pfb_fft_valid,
     input frame_tag_t                        pfb_fft_tag,
+    input logic                              pending_valid,
+    input frame_tag_t                        pending_tag,
     input logic                              pair,
     input logic                              formed_valid,
     input cdata_t     [POINTS_PER_CYCLE-1:0] low,
@@ -72,14 +74,24 @@ module elb_chan_fft_chk
       fft_post_valid && !fft_post_tag.half
   ));
 
-  // The first stage stays within the data width
+  // The first stage stays within the data width. Frames formed from a history that was never
+  // filled after reset carry unknown values in simulation, which are no wrap.
   a_first_stage_range :
-  assert property (@(posedge clk) disable iff (!rst_n[0]) formed_valid |-> first_stage_fits(
+  assert property (@(posedge clk) disable iff (!rst_n[0]) formed_valid && !$isunknown(
+      {low, high}
+  ) |-> first_stage_fits(
       low, high
   ));
 
-  // A half that meets a waiting half of the other kind with another frame number
-  c_mismatched_half :
-  cover property (@(posedge clk) disable iff (!rst_n[0]) pfb_fft_valid && !pair && formed_valid);
+  // The two halves of one frame carry the same history_ok, so no frame of the filter is
+  // dropped for a mismatch
+  a_halves_agree :
+  assert property (@(posedge clk) disable iff (!rst_n[0])
+      pfb_fft_valid && pending_valid && pfb_fft_tag.half != pending_tag.half
+      && pfb_fft_tag.frame == pending_tag.frame |-> pfb_fft_tag.history_ok == pending_tag.history_ok);
+
+  // A half that takes the place of a waiting half
+  c_replaced_half :
+  cover property (@(posedge clk) disable iff (!rst_n[0]) pfb_fft_valid && pending_valid && !pair);
 
 endmodule

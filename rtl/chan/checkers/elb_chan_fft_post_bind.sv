@@ -4,6 +4,8 @@ bind elb_chan_fft elb_chan_fft_chk u_fft_chk (
     .rst_n         (rst_n),
     .pfb_fft_valid (pfb_fft_valid),
     .pfb_fft_tag   (pfb_fft_tag),
+    .pending_valid (pending_q.valid),
+    .pending_tag   (pending_q.tag),
     .pair          (pair),
     .formed_valid  (formed_s1.valid),
     .low           (low_s1),

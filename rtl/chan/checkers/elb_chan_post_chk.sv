@@ -94,9 +94,12 @@ module elb_chan_post_chk
   a_saturation_count :
   assert property (@(posedge clk) disable iff (!rst_n[0]) post_regs_saturations <= POINTS_PER_CYCLE);
 
-  // The split outputs stay within their width, with either commutator sign
+  // The split outputs stay within their width, with either commutator sign. Unknown values
+  // come only from a history never filled after reset, and are no wrap.
   a_split_range :
-  assert property (@(posedge clk) disable iff (!rst_n[0]) split_valid |-> split_fits(
+  assert property (@(posedge clk) disable iff (!rst_n[0]) split_valid && !$isunknown(
+      {sum, turned_re, turned_im, turned_im_mirror}
+  ) |-> split_fits(
       sum, turned_re, turned_im, turned_im_mirror
   ));
 

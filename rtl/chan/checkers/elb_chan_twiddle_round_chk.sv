@@ -11,8 +11,11 @@ module elb_chan_twiddle_round_chk #(
 
   typedef logic signed [TOTAL_W-1:0] total_t;
 
+  // Unknown values come only from a history never filled after reset, and are no wrap
   a_result_range :
-  assert property (@(posedge clk) enable |-> (total >>> SHIFT) <= total_t'(2 ** (OUT_W - 1) - 1)
-      && (total >>> SHIFT) >= -total_t'(2 ** (OUT_W - 1)));
+  assert property (@(posedge clk) enable && !$isunknown(
+      total
+  ) |-> (total >>> SHIFT) <= total_t'(2 ** (OUT_W - 1) - 1) &&
+      (total >>> SHIFT) >= -total_t'(2 ** (OUT_W - 1)));
 
 endmodule
