@@ -315,8 +315,8 @@ tag of each stage are ``elb_tmr_reg_mon`` instances, and ``pfb_disagree``
 is the OR of their flags.
 
 An upset in a data register spoils data only. A bit of ``history_q`` is read
-by every pass until its beat leaves the history, which is at most 15 passes
-of 8 consecutive frames. A bit of ``select_second_q``, ``select_first_q``,
+by the passes until its beat leaves the history, which is at most 14 passes
+in 8 consecutive frames. A bit of ``select_second_q``, ``select_first_q``,
 ``part_q``, ``split_carry_q``, ``split_high_q`` or ``sum_branch_q`` spoils
 the one pass that holds it.
 
