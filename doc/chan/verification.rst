@@ -115,8 +115,12 @@ copies, under traffic. Every output beat must still match the model, and
 ``u_fft.u_butterfly2.point_q`` and ``u_post.sample_s10`` for one cycle. The
 scoreboard then lets the beats of groups whose input had begun before the
 upset differ in ``tdata`` only, never in ``tdest``, ``tuser`` or ``tlast``, and
-requires every later group to be exact. A flipped data bit can saturate a
-sample, so that test leaves ``SATURATIONS`` unchecked above the model's count.
+requires every later group to be exact, and it allows at most one frame's
+worth of changed samples (32) per flip. In the FFT register the flip stays in
+the low 16 bits of a 24-bit component, because a higher bit can make a later
+butterfly wrap, which the FFT's range checkers refuse for any real input. A
+flipped data bit can saturate a sample, so that test leaves ``SATURATIONS``
+unchecked above the model's count.
 
 Tests
 -----

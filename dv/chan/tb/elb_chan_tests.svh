@@ -565,9 +565,15 @@ task automatic chan_test_upset_data(elb_chan_env env);
   chan_push_groups(env, 60);
   repeat (80) @(env.sys.mon_cb);
   for (int i = 0; i < 48 && sites.size() != 0; i++) begin
+    int site = sites[$urandom_range(sites.size() - 1)];
+    int unsigned bit_index = $urandom();
+    // In the FFT, flip one of the low 16 bits of a 24-bit component. A higher bit can make a
+    // later butterfly wrap, which the FFT's range checkers rightly refuse for any real input.
+    if (chan_upset_paths[site] == "u_dut.u_fft.u_butterfly2.point_q")
+      bit_index = DATA_W * $urandom_range(2 * POINTS_PER_CYCLE - 1) + $urandom_range(15);
     repeat ($urandom_range(20, 4)) @(env.sys.mon_cb);
     env.scoreboard.upset_cycles.push_back(env.cycle + 1);
-    chan_upset_inject(sites[$urandom_range(sites.size() - 1)], 0, $urandom());
+    chan_upset_inject(site, 0, bit_index);
   end
   env.finish();
   $display("upset_data: %0d beats, %0d samples differed in data inside the upset groups",
