@@ -26,6 +26,13 @@ CHAN_TB_TOP := tb_elb_chan
 CHAN_TESTS ?= dv/chan/tests
 CHAN_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(CHAN_TESTS)/*.list)))
 
+# The chained bench, Elbeuf-TIADC's stream feeding the channelizer. Its list lines carry the
+# variant word gos, the only variant it is built with.
+CHAIN_TB_FILES ?= dv/chan/chain/tb.f
+CHAIN_TB_TOP := tb_elb_chain
+CHAIN_TESTS ?= dv/chan/chain
+CHAIN_LISTS := $(filter-out %/known_issues.list,$(sort $(wildcard $(CHAIN_TESTS)/*.list)))
+
 empty :=
 space := $(empty) $(empty)
 comma := ,
@@ -115,6 +122,11 @@ VERILATOR_TEST_TIMEOUT ?= 900
 TOP_BENCH = top,$(TB_TOP),$(TB_FILES),$(subst $(space),$(comma),$(strip $(TOP_LISTS)))
 CHAN_BENCH = chan,$(CHAN_TB_TOP),$(CHAN_TB_FILES),$(subst $(space),$(comma),$(strip $(CHAN_LISTS)))
 BENCHES = $(if $(TOP_LISTS),--bench $(TOP_BENCH)) $(if $(CHAN_LISTS),--bench $(CHAN_BENCH))
+# The chained bench runs in the simulator half only. Its Verilator build would hold Elbeuf-TIADC's
+# whole bench and the channelizer's as well, a third build larger than either, and make coverage
+# reads only the data of Elbeuf-TIADC's own bench.
+CHAIN_BENCH = chain,$(CHAIN_TB_TOP),$(CHAIN_TB_FILES),$(subst $(space),$(comma),$(strip $(CHAIN_LISTS)))
+SIM_BENCHES = $(BENCHES) $(if $(CHAIN_LISTS),--bench $(CHAIN_BENCH))
 TEST_SIM_DIR := $(BUILD)/test/sim
 TEST_VERILATOR_DIR := $(BUILD)/test/verilator
 
@@ -124,7 +136,7 @@ test: test-sim test-verilator
 	@$(RUN_TESTS) summary $(TEST_SIM_DIR) $(TEST_VERILATOR_DIR)
 
 test-sim:
-	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) $(BENCHES) \
+	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) $(SIM_BENCHES) \
 	  --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
 
 test-verilator:
