@@ -52,6 +52,7 @@ RUN_TESTS := python3 dv/run_tests.py
 LINT_LOGS := $(foreach v,$(VARIANTS),$(BUILD)/lint/verilator-$(v).log $(BUILD)/lint/slang-$(v).log) \
              $(BUILD)/lint/slang-tb.log
 LINT_LOGS += $(BUILD)/lint/verilator-chan.log $(BUILD)/lint/slang-chan.log
+LINT_LOGS += $(BUILD)/lint/slang-chain-tb.log
 
 lint: $(LINT_LOGS)
 	python3 sw/check_header.py
@@ -82,6 +83,10 @@ $(BUILD)/lint/slang-chan.log: FORCE
 $(BUILD)/lint/slang-tb.log: FORCE
 	@mkdir -p $(@D)
 	slang --timescale 1ns/1ps -f $(TB_FILES) --top $(TB_TOP) > $@ 2>&1 || { cat $@; exit 1; }
+
+$(BUILD)/lint/slang-chain-tb.log: FORCE
+	@mkdir -p $(@D)
+	slang --timescale 1ns/1ps -f $(CHAIN_TB_FILES) --top $(CHAIN_TB_TOP) > $@ 2>&1 || { cat $@; exit 1; }
 
 # Elaboration by synthesis with the chip rules
 ELAB_LOGS := $(VARIANTS:%=$(BUILD)/elab/%.log)
