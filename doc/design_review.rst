@@ -562,4 +562,6 @@ channelizer's own rows belong to its documents.
        mid-traffic), with the model's check of the
        mark on every block of every test, the checker assertions of the mark
        on both FIFO sides, and the ``fifo`` proofs (the followed beat's mark
-       reaches the stream)
+       reaches the stream); ``chain_sync_loss`` runs both blocks through two
+       losses of lock and checks that no group the channelizer sends splices
+       two runs of converter beats (Channelizer verification, chained test)

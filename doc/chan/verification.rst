@@ -219,6 +219,58 @@ then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
      - upset
      - 48 flips in the FFT and post-stage data registers under traffic
 
+Chained test with Elbeuf-TIADC
+------------------------------
+
+``tb_elb_chain`` (``dv/chan/chain/``) connects ``elb_tiadc_gos`` to
+``elb_chan`` as the payload does. Elbeuf-TIADC's AXI4-Stream output drives the
+channelizer's input, with ``tready`` from the channelizer, and both blocks run
+on the 96 MHz system clock, the converter on 80 MHz. The bench reuses
+Elbeuf-TIADC's environment as it is (converter model, datapath and framing
+models, stream scoreboard) and the channelizer's environment, reference model
+and scoreboard. Elbeuf-TIADC's monitor sees a link beat only in a cycle in
+which the channelizer takes it. The channelizer environment's own input driver
+stays idle, and a link monitor hands every beat taken to the channelizer's
+model in the cycle the design took it.
+
+``chain_sync_loss`` picks a block length L of 2 to 32 and 1 to 3 blocks per
+frame, a multitone or band-limited noise with random mismatch, and random
+coefficients that stay as written, since the loops are left disabled. The
+channelizer's ``BLOCK_LEN`` is set to L. After lock and six groups on each
+port, one frame pulse is left out. After relock and six more groups, one pulse
+comes 1 to P - 1 beats early (P is the frame period). Both losses of lock put
+the break mark on the first block after relock, so the link carries three
+marks with the first block's. At the end the test checks:
+
+* every stream beat against Elbeuf-TIADC's model, and the break mark on
+  exactly the blocks that its scoreboard expects,
+* both output ports against the channelizer's model fed with the beats seen
+  on the link, and the counters, alarms and status at the end, as every
+  channelizer test does,
+* that every group sent was formed from 30 consecutive converter beats (its
+  own 16 and the 14 of history before them), by mapping each link beat to its
+  converter beat through Elbeuf-TIADC's scoreboard, that each group goes out
+  on both ports, and that the first group after each mark starts 16 link beats
+  after it,
+* that ``BREAKS`` equals the number of marks on the link, with
+  ``ALIGN_ERRORS`` at 0 and ``ALARM.ALIGN`` clear.
+
+The third check is the one the two models cannot make between them. In a copy
+of the bench with ``tuser[1]`` cleared on the channelizer's input only, the
+channelizer and its model still agree on every beat, and the check fails on
+the groups that splice the two sides of each gap.
+
+The list is ``dv/chan/chain/chain.list``, two seeds with the variant word
+``gos``, and it runs in the simulator half of ``make test`` only (the Makefile
+gives the reason). A run takes 7 to 12 seconds. Both seeds end with every
+check of the bench passed, yet both fail on the bound checker assertion
+``a_beat_data_passes`` of the channelizer's ingress, which compares the beat
+data handed to the filter with ``s_axis_tdata`` in every cycle. Elbeuf-TIADC
+leaves ``axis_tdata`` unknown while ``axis_tvalid`` is low before its first
+beat, as its specification allows, so the comparison is unknown and fails
+until that beat. The test is in the known-issue list until the assertion
+looks at accepted beats only.
+
 Running
 -------
 
@@ -226,8 +278,10 @@ The lists are ``dv/chan/tests/*.list``, one run per line with the variant word
 ``chan`` and a fixed seed. ``make test-sim`` and ``make test-verilator`` run
 them beside Elbeuf-TIADC's lists. To run a few, write them into a list in a
 folder of your own and pass ``CHAN_TESTS=<folder>`` (and ``TESTS`` pointing at
-a folder with no lists, to leave Elbeuf-TIADC's out). A failing test that
-stays open is listed in ``dv/chan/tests/known_issues.list`` with its reason.
+a folder with no lists, to leave Elbeuf-TIADC's out). The chained bench's list
+is ``dv/chan/chain/chain.list`` (``CHAIN_TESTS=<folder>`` to replace it). A
+failing test that stays open, the chained bench's included, is listed in
+``dv/chan/tests/known_issues.list`` with its reason.
 
 Results
 -------
