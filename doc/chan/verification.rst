@@ -255,21 +255,32 @@ marks with the first block's. At the end the test checks:
 * that ``BREAKS`` equals the number of marks on the link, with
   ``ALIGN_ERRORS`` at 0 and ``ALARM.ALIGN`` clear.
 
+``chain_resets`` makes the same checks with the other causes of a mark. With
+identity coefficients, which a converter reset restores, and frames of four
+blocks of 16 beats, it resets Elbeuf-TIADC's converter domain away from a
+pulse, writes ``FRAME_CFG`` again and relocks, then resets its system domain
+alone, which keeps lock. Both resets last a cycle or two on one seed and
+about 200 cycles on the other. In every run so far the system reset cut the
+block on the link short, without ``tlast``, and the marked block that follows
+must still give no alignment error.
+
 The third check is the one the two models cannot make between them. In a copy
 of the bench with ``tuser[1]`` cleared on the channelizer's input only, the
 channelizer and its model still agree on every beat, and the check fails on
-the groups that splice the two sides of each gap.
+the groups that splice the two sides of a gap in both tests.
 
-The list is ``dv/chan/chain/chain.list``, two seeds with the variant word
-``gos``, and it runs in the simulator half of ``make test`` only (the Makefile
-gives the reason). A run takes 7 to 12 seconds. Both seeds end with every
-check of the bench passed, yet both fail on the bound checker assertion
-``a_beat_data_passes`` of the channelizer's ingress, which compares the beat
-data handed to the filter with ``s_axis_tdata`` in every cycle. Elbeuf-TIADC
+The list is ``dv/chan/chain/chain.list``, two seeds of each test with the
+variant word ``gos``, and it runs in the simulator half of ``make test`` only
+(the Makefile gives the reason). A run takes 4 to 12 seconds. Every run ends
+with every check of the bench passed, yet all four fail on the bound checker
+assertion ``a_beat_data_passes`` of the channelizer's ingress, which compares
+the beat data handed to the filter with ``s_axis_tdata`` in every cycle. Elbeuf-TIADC
 leaves ``axis_tdata`` unknown while ``axis_tvalid`` is low before its first
 beat, as its specification allows, so the comparison is unknown and fails
-until that beat. The test is in the known-issue list until the assertion
-looks at accepted beats only.
+until that beat. Both tests are in the known-issue list until the assertion
+looks at accepted beats only. A sweep of 14 further seeds of
+``chain_sync_loss`` (block lengths 5 to 32, 1 to 3 blocks per frame) gave the
+same result.
 
 Running
 -------

@@ -426,11 +426,88 @@ package elb_chain_tb_pkg;
     $display("chain: %s", check.summary(link));
   endtask
 
+  // Identity coefficients, which a converter reset restores, and frames of 64 beats, which leave
+  // room for a reset and the FRAME_CFG write between two pulses. Lock, a converter reset, relock,
+  // then a system reset of Elbeuf-TIADC alone, once short and once long by seed.
+  task automatic chain_resets(elb_env tiadc, elb_chan_env chan, elb_chain_link link,
+                              elb_chain_check check);
+    localparam int unsigned LEN = 16;
+    localparam int unsigned BLOCKS = 4;
+    longint unsigned period;
+    bit noise;
+    bit long_pulse;
+
+    period = longint'(LEN) * BLOCKS;
+    noise = $urandom_range(1);
+    long_pulse = $urandom_range(1);
+    tiadc.conv.randomize_mismatch();
+    if (noise) tiadc.conv.set_band_noise();
+    else tiadc.conv.set_multitone($urandom_range(12, 3));
+    $display("chain: L %0d, M %0d, %s, %s resets", LEN, BLOCKS, noise ? "band noise" : "multitone",
+             long_pulse ? "long" : "short");
+
+    tiadc.frame_model.set_variant(tiadc.cfg.is_gos());
+    tiadc.sb.drops_forbidden = 1'b0;
+    fork
+      tiadc.power_up();
+      chan.reset(8);
+    join
+    chan.wait_ready_after_reset();
+    tiadc.cfg.block_len = LEN;
+    tiadc.cfg.blocks_per_frame = BLOCKS;
+    stream_tb_write_frame_cfg_retry(tiadc, LEN, BLOCKS);
+    chan.write(elb_chan_pkg::REG_BLOCK_LEN, LEN);
+    chan.read_check(elb_chan_pkg::REG_BLOCK_LEN, LEN, "BLOCK_LEN");
+
+    void'(stream_tb_start_train(tiadc, period));
+    stream_tb_wait_lock(tiadc, 8 * period + 64);
+    chain_run_groups(tiadc, chan, check, 6, "after lock");
+
+    // Converter reset away from a pulse, then FRAME_CFG again and relock
+    stream_tb_wait_pulse_free(tiadc, 0, 20);
+    #($urandom_range(6000) * 1ps);
+    $display("chain: converter reset at beat %0d", tiadc.conv.next_beat());
+    tiadc.set_adc_reset(1'b1);
+    if (long_pulse) begin
+      tiadc.wait_adc(200);
+      #($urandom_range(12000) * 1ps);
+    end else begin
+      #(12.5ns);
+    end
+    tiadc.set_adc_reset(1'b0);
+    tiadc.wait_sys(50);
+    stream_tb_wait_pulse_free(tiadc, 40, 20);
+    stream_tb_write_frame_cfg_retry(tiadc, LEN, BLOCKS);
+    stream_tb_wait_lock(tiadc, 8 * period + 64);
+    chain_run_groups(tiadc, chan, check, 6, "after the converter reset");
+
+    // System reset of Elbeuf-TIADC alone, which keeps lock
+    #($urandom_range(10000) * 1ps);
+    $display("chain: system reset at beat %0d", tiadc.conv.next_beat());
+    tiadc.set_sys_reset(1'b1);
+    if (long_pulse) tiadc.wait_sys(200);
+    else #(10.417ns);
+    @(posedge tiadc.sys_vif.clk);
+    #1;
+    tiadc.set_sys_reset(1'b0);
+    chain_run_groups(tiadc, chan, check, 6, "after the system reset");
+
+    stream_tb_finish(tiadc, 1'b0);
+    chan.finish();
+
+    check.map_link(tiadc, link);
+    check.check_marks(tiadc, chan, link, 3);
+    check.check_groups(chan, link, 4);
+    check.check_registers(chan, link);
+    $display("chain: %s", check.summary(link));
+  endtask
+
   task automatic chain_run_test(string name, elb_env tiadc, elb_chan_env chan, elb_chain_link link,
                                 elb_chain_check check, output bit known);
     known = 1'b1;
     case (name)
       "chain_sync_loss": chain_sync_loss(tiadc, chan, link, check);
+      "chain_resets": chain_resets(tiadc, chan, link, check);
       default: known = 1'b0;
     endcase
   endtask
