@@ -562,6 +562,7 @@ channelizer's own rows belong to its documents.
        mid-traffic), with the model's check of the
        mark on every block of every test, the checker assertions of the mark
        on both FIFO sides, and the ``fifo`` proofs (the followed beat's mark
-       reaches the stream); ``chain_sync_loss`` runs both blocks through two
-       losses of lock and checks that no group the channelizer sends splices
-       two runs of converter beats (Channelizer verification, chained test)
+       reaches the stream); ``chain_sync_loss`` and ``chain_resets`` run both
+       blocks through two losses of lock and through a reset of each domain,
+       and check that no group the channelizer sends splices two runs of
+       converter beats (Channelizer verification, chained test)
