@@ -95,7 +95,9 @@ package elb_chain_tb_pkg;
   // End-to-end checks across the link
   class elb_chain_check;
 
-    localparam int unsigned HISTORY_BACK = elb_chan_pkg::HISTORY_BEATS - elb_chan_pkg::BEATS_PER_FRAME;
+    // Beats of history before a group's first beat
+    localparam int unsigned HISTORY_BACK =
+        elb_chan_pkg::HISTORY_BEATS - elb_chan_pkg::BEATS_PER_FRAME;
 
     int unsigned errors;
     int unsigned max_reports;
