@@ -693,7 +693,10 @@ the estimator's vote, step, centre and top files and both FIFO sides. The
 script draws from every line of the files it is given, so not every row sits
 on a changed line. The alpha term's row (M064) is killed by
 ``lms_skew_alpha``, the only test that puts the term to use with every step
-checked.
+checked. The test of M060 was changed from ``lms_dir_offset`` to
+``lms_dir_skew0_band``, because the fault only shows when a second loop type's
+decision slots follow the offsets' in one sequence, and ``lms_dir_offset``
+runs the offset loop alone.
 
 M031 changes the reset value of the aligner's agreement count, which shows in
 ``FRAME_STATUS`` for one cycle after reset. ``a_count_search`` in
