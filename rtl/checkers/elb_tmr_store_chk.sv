@@ -44,6 +44,7 @@ module elb_tmr_store_chk
       33: return data & 32'h3FFF_FFFF;
       34: return data & 32'h0FFF_0FFF;
       35: return data;
+      36: return data & 32'h00CF_CFCF;
       default: begin
         if (group % 3 == 0) return {11'd0, data[20:0]};
         else if (group % 3 == 1) return {{15{data[16]}}, data[16:0]};
