@@ -1,9 +1,11 @@
 # SymbiYosys proofs, included by the Makefile. Each run is name=file.sby[:task], and every
 # run writes its own work folder in build/formal/. The FIFO proofs read a copy of the package
-# with the FIFO cut to 8 entries and a fill level of 4.
+# with the FIFO cut to 8 entries and a fill level of 4. The channelizer's corner turn is proved
+# at full size, with the RAM keeping one bit per word.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= 3
-FORMAL_TIMEOUT ?= 900
+# The channelizer's corner-turn proof took 12 minutes beside other runs
+FORMAL_TIMEOUT ?= 1200
 
 FORMAL_RUNS := \
   tmr_vote=formal/tmr_vote.sby \
@@ -17,7 +19,10 @@ FORMAL_RUNS := \
   fifo_ratio_cover=formal/fifo.sby:ratio_cover \
   bridge=formal/bridge.sby:prove \
   bridge_cover=formal/bridge.sby:cover \
-  bridge_ratio=formal/bridge.sby:ratio
+  bridge_ratio=formal/bridge.sby:ratio \
+  chan_corner=formal/chan_corner.sby:control \
+  chan_corner_cover=formal/chan_corner.sby:control_cover \
+  chan_corner_data=formal/chan_corner.sby:data
 
 FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/elb_pkg.sv
 
