@@ -240,6 +240,42 @@ when the write pointer's slot is taken, and releases only of a draining slot.
 ``elb_chan_out_chk`` checks that the buffer never receives a beat it has no
 room for. ``elb_tmr_chk`` is bound to every ``elb_tmr_reg_mon``.
 
+Formal proof
+~~~~~~~~~~~~
+
+``formal/chan_corner.sby`` takes one port's corner turn and output buffer at
+full size, with sets from the post stage that carry any tags but come in pairs
+(set 1 in the cycle after set 0 of the same frame) and a free ``tready``. The
+RAM model keeps bit 0 of each word. Three runs are part of ``make formal``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Engine
+     - Result
+   * - ``chan_corner``
+     - abc pdr, unbounded, data path cut away
+     - slot states legal, at most one written and one read, ring order from
+       the oldest slot, the slot being written at the write pointer, reads
+       only from full or reading slots, drops only with every slot taken,
+       releases only of draining slots, no beat into a full buffer, AXI4-Stream
+       payload held while ``tvalid`` waits, and every group's channels exactly
+       the enabled ones in increasing order with ``tuser`` and ``tlast`` in
+       place (12 minutes)
+   * - ``chan_corner_data``
+     - abc bmc3, depth 28
+     - a sample bit picked by the solver (one frame and channel for the run)
+       appears at its frame's place in its channel's beat, and ``tdata`` is
+       held while ``tvalid`` waits
+   * - ``chan_corner_cover``
+     - smtbmc, depth 56
+     - a port with all four slots in use, a group of one beat, a full buffer
+
+A drop needs four whole groups first (66 steps), which is past the cover
+depth, so the drop path is reached by the tests with held-off ports instead. A
+write pointer that skipped a slot was found by the unbounded run in 22 steps.
+
 Synthesis
 ---------
 
