@@ -139,7 +139,7 @@ module elb_chan_regs
   logic                                                  upset_seen_disagree;
   logic                                                  regs_disagree;
 
-  // No transfer completes while any reset copy holds
+  // No transfer completes while the reset vote holds
   assign run = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
   assign access = apb_psel && apb_penable && run;
   assign apb_pready = run;
