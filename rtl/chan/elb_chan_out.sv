@@ -41,10 +41,11 @@ module elb_chan_out
   logic                       push;
   logic                       pop;
   logic         [        1:0] held;
+  logic                       run;
 
   assign push             = corner_out_beat_r1.valid;
   assign push_data        = corner_out_data_r1;
-  assign pop              = entry_q[0].valid && m_axis_tready;
+  assign pop              = m_axis_tvalid && m_axis_tready;
 
   // Room for the next read, counting the beat in flight
   assign held             = 2'(entry_q[0].valid) + 2'(entry_q[1].valid) + 2'(push) - 2'(pop);
@@ -95,15 +96,18 @@ module elb_chan_out
     end
   end
 
-  assign out_corner_release      = pop && entry_q[0].last;
+  assign out_corner_release = pop && entry_q[0].last;
   assign out_corner_release_slot = entry_q[0].slot;
 
-  assign m_axis_tvalid           = entry_q[0].valid;
-  assign m_axis_tdata            = data_q[0];
-  assign m_axis_tdest            = {DEST_PORT, entry_q[0].channel};
-  assign m_axis_tuser            = entry_q[0].first;
-  assign m_axis_tlast            = entry_q[0].last;
+  // The reset vote also closes the port, so tvalid is low in reset even before the first clock
+  // edge has reset the entries
+  assign run = (rst_n[0] && rst_n[1]) || (rst_n[0] && rst_n[2]) || (rst_n[1] && rst_n[2]);
+  assign m_axis_tvalid = entry_q[0].valid && run;
+  assign m_axis_tdata = data_q[0];
+  assign m_axis_tdest = {DEST_PORT, entry_q[0].channel};
+  assign m_axis_tuser = entry_q[0].first;
+  assign m_axis_tlast = entry_q[0].last;
 
-  assign disagree                = entry_disagree != '0;
+  assign disagree = entry_disagree != '0;
 
 endmodule
