@@ -126,7 +126,10 @@ Output buffer
 
 ``elb_chan_out`` holds two entries. The head drives the port, so ``tdata``,
 ``tdest``, ``tuser`` and ``tlast`` come straight from flops and hold while
-``tvalid`` waits. The second entry takes a beat that arrives while the head is
+``tvalid`` waits. ``tvalid`` is the head's voted valid bit ANDed with the
+reset vote, which keeps the port shut in reset even before the first clock
+edge has reset the entries (a reset held from power-up has no edge of its own
+in simulation). The second entry takes a beat that arrives while the head is
 held. The buffer allows a read when the beats it holds, plus the beat in
 flight from the RAM, minus the beat leaving in this cycle, come to at most
 one. With ``tready`` high this is true in every cycle, so the port sends one
