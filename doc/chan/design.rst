@@ -537,6 +537,9 @@ tag, and the gain and mask shadow, is an ``elb_tmr_reg_mon``, and the units'
    * - ``u_post.g_flow[n].u_flow``, n = 1 to 10
      - 6 each
      - stages 1 to 10
+   * - ``u_post.g_pair_split[k].u_flip``, k = 0 to 7, ``u_post.u_centre_select``
+     - 1 each
+     - the commutator sign of pair unit k and the source of lane 8, for stage 6
    * - ``u_post.u_shadow``
      - 544
      - the group's 32 gains and mask

@@ -104,6 +104,9 @@ module elb_chan_post
   logic                                                   shadow_load;
   logic                                                   shadow_disagree;
   logic                                                   second_set;
+  logic        [             PAIRS-1:0]                   flip_disagree;
+  logic                                                   centre_select_s5;
+  logic                                                   centre_disagree;
   logic        [                   2:0]                   twiddle_enable;
   logic        [                   2:0]                   gain_enable;
 
@@ -254,12 +257,25 @@ module elb_chan_post
 
   // Stage 6: 2 X = (E.re + T.im, E.im - T.re), then I = Re and Q = -Im, with the commutator
   // sign on the odd channels of odd frames. The mirror channel has E* and T*, and its T.im
-  // is the mirror rounding, which is -rnd(-T.im).
-  always_comb begin
-    logic flip;
-    flip = flow[STAGE_TWIDDLE].tag.half && flow[STAGE_TWIDDLE].tag.frame[0];
-    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-      if (flip) begin
+  // is the mirror rounding, which is -rnd(-T.im). The sign and the centre lane's source come
+  // from small triplicated registers of their own, one per pair unit, loaded a stage ahead:
+  // from the stage's one voted tag they would drive 800 multiplexer selects, too late.
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair_split
+    logic flip_s5;
+
+    elb_tmr_reg_mon #(
+        .WIDTH(1)
+    ) u_flip (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .enable  (flow[STAGE_TWIDDLE-1].valid),
+        .d       (flow[STAGE_TWIDDLE-1].tag.half && flow[STAGE_TWIDDLE-1].tag.frame[0]),
+        .q       (flip_s5),
+        .disagree(flip_disagree[pair])
+    );
+
+    always_comb begin
+      if (flip_s5) begin
         i_d[pair]       = -sum_s5[pair].re - turned_im_s5[pair];
         q_d[pair]       = sum_s5[pair].im - turned_re_s5[pair];
         i_d[PAIRS+pair] = turned_im_mirror_s5[pair] - sum_s5[pair].re;
@@ -270,12 +286,23 @@ module elb_chan_post
         i_d[PAIRS+pair] = sum_s5[pair].re - turned_im_mirror_s5[pair];
         q_d[PAIRS+pair] = sum_s5[pair].im + turned_re_s5[pair];
       end
-    end
-    if (!flow[STAGE_TWIDDLE].tag.half) begin
-      i_d[CENTRE_LANE] = centre_s5.re;
-      q_d[CENTRE_LANE] = -centre_s5.im;
+      if (pair == 0 && centre_select_s5) begin
+        i_d[CENTRE_LANE] = centre_s5.re;
+        q_d[CENTRE_LANE] = -centre_s5.im;
+      end
     end
   end
+
+  elb_tmr_reg_mon #(
+      .WIDTH(1)
+  ) u_centre_select (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (flow[STAGE_TWIDDLE-1].valid),
+      .d       (!flow[STAGE_TWIDDLE-1].tag.half),
+      .q       (centre_select_s5),
+      .disagree(centre_disagree)
+  );
 
   always_ff @(posedge clk) begin
     if (flow[STAGE_TWIDDLE].valid) begin
@@ -472,6 +499,7 @@ module elb_chan_post
         };
   end
 
-  assign post_disagree = |flow_disagree || shadow_disagree || set_disagree;
+  assign post_disagree = |flow_disagree || |flip_disagree || centre_disagree || shadow_disagree
+      || set_disagree;
 
 endmodule

@@ -334,7 +334,7 @@ module tb_elb_chan_fft_post;
       upset_active = 1'b0;                                      \
     end
 
-  localparam int unsigned UPSET_TARGETS = 30;
+  localparam int unsigned UPSET_TARGETS = 33;
 
   initial begin
     @(posedge rst_n[0]);
@@ -373,6 +373,8 @@ module tb_elb_chan_fft_post;
         26: `ELB_UPSET(u_post.g_flow[10].u_flow.u_copy_c.value_q)
         27: `ELB_UPSET(u_post.u_shadow.u_copy_a.value_q)
         28: `ELB_UPSET(u_post.u_shadow.u_copy_b.value_q)
+        30: `ELB_UPSET(u_post.g_pair_split[3].u_flip.u_copy_a.value_q)
+        31: `ELB_UPSET(u_post.u_centre_select.u_copy_b.value_q)
         default: `ELB_UPSET(u_post.u_set_flow.u_copy_c.value_q)
       endcase
       upsets_done++;
