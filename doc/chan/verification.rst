@@ -112,13 +112,19 @@ triplicated register of the block, in random order with random bits and
 copies, under traffic. Every output beat must still match the model, and
 ``UPSETS`` must read exactly the number of flips. A tap bound into each of the
 16 RAM macros flips one bit of one word, and ``chan_upset_data`` flips bits of
-``u_fft.u_butterfly2.point_q`` and ``u_post.sample_s10`` for one cycle. The
-scoreboard then lets the beats of groups whose input had begun before the
-upset differ in ``tdata`` only, never in ``tdest``, ``tuser`` or ``tlast``, and
-requires every later group to be exact, and it allows at most one frame's
-worth of changed samples (32) per flip. In the FFT register the flip stays in
-the low 16 bits of a 24-bit component, because a higher bit can make a later
-butterfly wrap, which the FFT's range checkers refuse for any real input. A
+the three datapath registers that the design notes name: the filter's history
+``u_pfb.history_q``, ``u_fft.u_butterfly2.point_q`` and ``u_post.sample_s10``.
+The scoreboard then lets the beats of the groups in flight differ in ``tdata``
+only, never in ``tdest``, ``tuser`` or ``tlast``, and requires every other
+group to be exact. For the FFT and post-stage registers these are the groups
+whose input had begun before the flip, and for the history also those that
+start within 48 cycles after it, since a history bit is read by the frames of
+the next 14 beats. The test allows at most 32 changed samples per FFT or
+post-stage flip and 256 (8 frames) per history flip. In the FFT register the
+flip stays in the low 16 bits of a 24-bit component, because a higher bit can
+make a later butterfly wrap, which the FFT's range checkers refuse for any real
+input. A history flip lands just after an edge that took a beat and spares the
+newest beat, which the filter's checker compares with the beat just taken. A
 flipped data bit can saturate a sample, so that test leaves ``SATURATIONS``
 unchecked above the model's count.
 
@@ -217,7 +223,8 @@ then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
      - 48 flips in corner-turn RAM words under random ``tready``
    * - ``chan_upset_data``
      - upset
-     - 48 flips in the FFT and post-stage data registers under traffic
+     - 48 flips in the filter history and the FFT and post-stage data
+       registers under traffic
 
 Running
 -------
@@ -265,5 +272,4 @@ The counters stopping at 0xFFFFFFFF, an alarm set and cleared on the same
 edge, and a counter cleared on the edge of a count are not reached by any
 test, because the testbench cannot place a write on those edges without
 reading internal signals. Neither is a ``BLOCK_LEN`` written below a position
-already counted, nor a ``REALIGN`` written while the block is disabled. The
-filter's history register is not upset, because no name for it is given.
+already counted, nor a ``REALIGN`` written while the block is disabled.

@@ -48,8 +48,10 @@ class elb_chan_scoreboard;
   // Expected latency, the design's constant
   int              latency_ref;
 
-  // Datapath upsets: tdata may differ in groups whose input overlaps an upset
+  // Datapath upsets: tdata may differ in groups whose input overlaps an upset. A history bit is
+  // read by the frames of the next 14 beats, so it reaches groups that start after it.
   longint unsigned upset_cycles[$];
+  longint unsigned upset_history_cycles[$];
   int unsigned     upset_mismatches;
   int unsigned     upset_samples;
 
@@ -250,6 +252,9 @@ class elb_chan_scoreboard;
   function bit upset_near(elb_chan_group group, longint unsigned cycle);
     foreach (upset_cycles[i])
     if (upset_cycles[i] + 2 >= group.first_cycle && upset_cycles[i] <= cycle) return 1'b1;
+    foreach (upset_history_cycles[i])
+    if (upset_history_cycles[i] + 48 >= group.first_cycle && upset_history_cycles[i] <= cycle)
+      return 1'b1;
     return 1'b0;
   endfunction
 

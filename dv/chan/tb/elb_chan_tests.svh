@@ -551,10 +551,11 @@ task automatic chan_test_upset_ram(elb_chan_env env);
   $display("upset_ram: %0d beats differed in data inside the upset groups", env.scoreboard.upset_mismatches);
 endtask
 
-// Flips in the datapath registers that the design notes name: only the beats of the frame in
+// Flips in the datapath registers that the design notes name: only the beats of the frames in
 // flight may change, in data only
 task automatic chan_test_upset_data(elb_chan_env env);
   int sites[$];
+  int unsigned sample_limit = 0;
   chan_begin(env);
   chan_upset_sites(CHAN_UPSET_DATA, sites);
   env.signal.add_noise_band(0.0, 640.0, 2000.0);
@@ -571,18 +572,28 @@ task automatic chan_test_upset_data(elb_chan_env env);
     // later butterfly wrap, which the FFT's range checkers rightly refuse for any real input.
     if (chan_upset_paths[site] == "u_dut.u_fft.u_butterfly2.point_q")
       bit_index = DATA_W * $urandom_range(2 * POINTS_PER_CYCLE - 1) + $urandom_range(15);
+    // In the history, a beat other than the newest, which the filter's checker compares with
+    // the beat just taken
+    if (chan_upset_paths[site] == "u_dut.u_pfb.history_q")
+      bit_index = BEAT_W + $urandom_range((HISTORY_BEATS - 3) * BEAT_W - 1);
     repeat ($urandom_range(20, 4)) @(env.sys.mon_cb);
-    env.scoreboard.upset_cycles.push_back(env.cycle + 1);
+    // A history bit reaches at most 8 frames of every channel, the others one frame
+    if (chan_upset_paths[site] == "u_dut.u_pfb.history_q") begin
+      env.scoreboard.upset_history_cycles.push_back(env.cycle + 1);
+      sample_limit += FRAMES_PER_GROUP * CHANNELS;
+    end else begin
+      env.scoreboard.upset_cycles.push_back(env.cycle + 1);
+      sample_limit += CHANNELS;
+    end
     chan_upset_inject(site, 0, bit_index);
   end
   env.finish();
   $display("upset_data: %0d beats, %0d samples differed in data inside the upset groups",
            env.scoreboard.upset_mismatches, env.scoreboard.upset_samples);
   if (env.scoreboard.upset_mismatches == 0) env.fail("no datapath upset reached the output");
-  // One flip reaches one frame: at most every channel of one frame
-  if (env.scoreboard.upset_samples > CHANNELS * 48)
-    env.fail($sformatf("%0d samples changed by 48 upsets, more than one frame each",
-                       env.scoreboard.upset_samples));
+  if (env.scoreboard.upset_samples > sample_limit)
+    env.fail($sformatf("%0d samples changed by 48 upsets, more than the %0d of the frames they reach",
+                       env.scoreboard.upset_samples, sample_limit));
 endtask
 
 // Block lengths other than the group: 5, 0 (no checks), 1 and 32

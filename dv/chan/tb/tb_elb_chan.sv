@@ -61,10 +61,13 @@ module tb_elb_chan
 
   // Datapath registers that the design notes name for upset tests, one copy each. A flipped
   // bit stays until the register loads again, as an upset would.
+  int data_site_history;
   int data_site_fft;
   int data_site_post;
 
   initial begin
+    data_site_history = chan_upset_register("u_dut.u_pfb.history_q", (HISTORY_BEATS - 2) * BEAT_W,
+                                            CHAN_UPSET_DATA);
     data_site_fft  = chan_upset_register("u_dut.u_fft.u_butterfly2.point_q", $bits(cdata_t) *
                                          POINTS_PER_CYCLE, CHAN_UPSET_DATA);
     data_site_post = chan_upset_register("u_dut.u_post.sample_s10", $bits(out_sample_t) *
@@ -72,10 +75,21 @@ module tb_elb_chan
   end
 
   always begin
+    logic [(HISTORY_BEATS-2)*BEAT_W-1:0] flipped_history;
     cdata_t [POINTS_PER_CYCLE-1:0] flipped_points;
     out_sample_t [PORT_CHANNELS-1:0] flipped_samples;
     @(chan_upset_go);
-    if (chan_upset_target == data_site_fft) begin
+    if (chan_upset_target == data_site_history) begin
+      // Just after an edge that took a beat, so the flip does not look like a history that
+      // moved without one to the filter's bound checker
+      @(posedge clk iff (in_if.tvalid === 1'b1 && in_if.tready === 1'b1));
+      #1;
+      flipped_history = u_dut.u_pfb.history_q ^ ($bits(flipped_history))'(1) << chan_upset_bit;
+      force u_dut.u_pfb.history_q = flipped_history;
+      @(negedge clk);
+      release u_dut.u_pfb.history_q;
+      chan_upset_done++;
+    end else if (chan_upset_target == data_site_fft) begin
       @(posedge clk);
       #1;
       flipped_points = u_dut.u_fft.u_butterfly2.point_q ^ ($bits(flipped_points))'(1) << chan_upset_bit;
