@@ -55,6 +55,36 @@ package elb_chan_pkg;
   // Latency from the acceptance of a group's last input beat to its first output beat
   localparam int unsigned LATENCY_LIMIT = 48;
 
+  // Fixed cycle counts from the acceptance of a beat: to the first valid output beat of the group
+  // that the beat completes (beat 15), and from a group's second beat to the cycle whose gains
+  // and mask the group latches and to its admission on each port. They add up the units'
+  // latencies: ingress and filter 4 cycles to the FFT, FFT 14 to the post stage, post stage 12
+  // to set 0 and 13 to set 1 (gains latched 5 cycles after part 0 arrives), corner turn and
+  // output buffer 3 from set 1 to tvalid.
+  localparam int unsigned LATENCY_CYCLES = 34;
+  localparam int unsigned CONFIG_CYCLES = 23;
+  localparam int unsigned ADMIT_CYCLES = 30;
+
+  // Corner-turn slots and the tag of a beat read from them
+  localparam int unsigned LOCAL_CHANNEL_W = $clog2(PORT_CHANNELS);
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+
+  typedef enum logic [2:0] {
+    SLOT_FREE     = 3'd0,
+    SLOT_WRITING  = 3'd1,
+    SLOT_FULL     = 3'd2,
+    SLOT_READING  = 3'd3,
+    SLOT_DRAINING = 3'd4
+  } slot_state_e;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [SLOT_INDEX_W-1:0]    slot;
+    logic                       first;
+    logic                       last;
+    logic [LOCAL_CHANNEL_W-1:0] channel;
+  } corner_beat_t;
+
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [DATA_W-1:0] data_t;
   typedef logic signed [SPLIT_W-1:0] split_t;
