@@ -216,18 +216,23 @@ build every decision in four stages:
      - the part values, and s_0 and s_3 with and without their boundary
        parts (20 bits, one multi-operand sum each)
 
-At the entry edge each window sum adds one 20-bit value, and for s_0 and s_3
-a mux picks the value with or without the boundary part. A boundary part is
+At the entry edge each window sum adds one 20-bit value, for s_0 and s_3
+the one with or without the boundary part. A boundary part is
 kept only when the beat across the boundary is clean (enabled, not held, not
 gated, not over range and not settling). The beat before the entry stage
 entered on the last edge, so its flag is a register. The beat after it only
 learns at this edge whether a close starts a sequence, so its flag looks one
-edge ahead at the close, the sequence flag and the settle count. That is the
-late path of the unit: the window count compare, the close, one OR and the
-select of a 20-bit mux in front of the 28-bit add. Dropping the whole part,
-both gaps and the alpha value, matters: keeping one gap of a dropped pair
-biased s_0 by about 1.7e-3 per dropped term, near -64 dBc at the fs/4 image,
-and the first counted beat after every sequence drops one.
+edge ahead at the close, the sequence flag and the settle count. That flag
+arrives about 3.5 ns into the cycle, too late to sit in front of the 28-bit
+add, so s_0 and s_3 add both candidates, with and without the boundary part,
+and the flag picks the sum and its sign at the end. The window sums use
+log-depth adders written out in the RTL, because synthesis builds a plain
+add as a ripple chain.
+
+Dropping the whole part, both gaps and the alpha value, matters: keeping one
+gap of a dropped pair biased s_0 by about 1.7e-3 per dropped term, near -64
+dBc at the fs/4 image, and the first counted beat after every sequence drops
+one.
 
 The alpha value cancels the leak of gain error into skew (a decision picks
 up (g_(k-1) - g_(k+1)) / 2 of the mean gap). Each part adds
@@ -270,10 +275,12 @@ skew step is a pure delay. For skew, centring is what holds the reference:
 s_0 decides like the others and the set's mean is kept inside the dead band.
 Only g_0 is still a reference without loop state, and only its centring slot
 takes a snapshot. ``elb_lms_centre`` registers the deviations, the
-largest and smallest coefficient of each set and the common exponent with
-the close, and the direction one edge later. The chain does not fit one
-cycle, and the first centring slot comes at least three slots after the
-close anyway.
+largest and smallest coefficient of each set and the exponents in use with
+the close, the common exponent one edge later and the direction one more
+edge later. The chain does not fit one cycle, and the first centring slot
+comes at least three slots after the close anyway, which leaves one cycle
+to spare. With four skews the smallest of four exponents no longer fitted
+in front of the close register.
 
 Each decision-driven coefficient has its own state machine (``elb_lms_coef``)
 that is updated by its own decision slots only. Lock comes from 16

@@ -1,12 +1,12 @@
 // Common centring direction and step of the gain and skew sets
 //
 // At a close we compare the summed deviation of each set with its dead band, note the largest
-// and smallest coefficient of the set, and take the coarsest exponent in use among the type's
-// decision-driven coefficients (gains 1..3, skews 0..3) as the common step. All of it is registered with the close. One
-// edge later we check whether the common step would take the largest or smallest coefficient
-// to a bound and register the direction. The whole chain does not fit one cycle, and the
-// direction is in place long before the first centring slot, which follows at least three
-// decision slots.
+// and smallest coefficient of the set and the exponents in use of the type's decision-driven
+// coefficients (gains 1..3, skews 0..3), and register all of it with the close. One edge later
+// we register the coarsest of those exponents as the common step, and one more edge later
+// whether that step would take the largest or smallest coefficient to a bound, as the
+// direction. The whole chain does not fit one cycle, and the direction is in place before the
+// first centring slot, which follows at least three decision slots.
 module elb_lms_centre
   import elb_pkg::*;
 #(
@@ -42,13 +42,22 @@ module elb_lms_centre
   typedef value_t [SUBADCS-1:0] set_t;
   typedef value_t [SHIFTS-1:0] bound_table_t;
 
-  // What a close sees of one set
+  typedef logic [SUBADCS-1:0][EXPONENT_W-1:0] exponents_t;
+
+  // g_0 takes no decision, so its place holds an exponent that never is the smallest
+  localparam logic [EXPONENT_W-1:0] NO_EXPONENT = '1;
+
+  // What a close sees of one set: the band test and extremes, and the exponents
   typedef struct packed {
-    logic               above;
-    logic               below;
-    value_t             largest;
-    value_t             smallest;
-    logic [SHIFT_W-1:0] shift;
+    logic   above;
+    logic   below;
+    value_t largest;
+    value_t smallest;
+  } set_test_t;
+
+  typedef struct packed {
+    set_test_t  test;
+    exponents_t exponents;
   } set_view_t;
 
   typedef struct packed {
@@ -56,20 +65,19 @@ module elb_lms_centre
     set_view_t skew;
   } close_view_t;
 
+  localparam logic [EXPONENT_W-1:0] GAIN_ACQ_RESET =
+      LOOP_ACQ_RESET[LOOP_GAIN*LOOP_EXP_FIELD_W+:EXPONENT_W];
+  localparam logic [EXPONENT_W-1:0] SKEW_ACQ_RESET =
+      LOOP_ACQ_RESET[LOOP_SKEW*LOOP_EXP_FIELD_W+:EXPONENT_W];
+
   localparam set_view_t GAIN_VIEW_RESET = '{
-      above: 1'b0,
-      below: 1'b0,
-      largest: VALUE_W'(GAIN_ONE),
-      smallest: VALUE_W'(GAIN_ONE),
-      shift: GAIN_SHIFT_RESET
+      test: '{above: 1'b0, below: 1'b0, largest: VALUE_W'(GAIN_ONE), smallest: VALUE_W'(GAIN_ONE)},
+      exponents: {{(SUBADCS - 1) {GAIN_ACQ_RESET}}, NO_EXPONENT}
   };
 
   localparam set_view_t SKEW_VIEW_RESET = '{
-      above: 1'b0,
-      below: 1'b0,
-      largest: '0,
-      smallest: '0,
-      shift: SKEW_SHIFT_RESET
+      test: '{above: 1'b0, below: 1'b0, largest: '0, smallest: '0},
+      exponents: {SUBADCS{SKEW_ACQ_RESET}}
   };
 
   localparam close_view_t VIEW_RESET = '{gain: GAIN_VIEW_RESET, skew: SKEW_VIEW_RESET};
@@ -80,6 +88,13 @@ module elb_lms_centre
   } centre_dir_t;
 
   localparam centre_dir_t DIR_RESET = '{gain: SUM_ZERO, skew: SUM_ZERO};
+
+  typedef struct packed {
+    logic [SHIFT_W-1:0] gain;
+    logic [SHIFT_W-1:0] skew;
+  } centre_shift_t;
+
+  localparam centre_shift_t SHIFT_RESET = '{gain: GAIN_SHIFT_RESET, skew: SKEW_SHIFT_RESET};
 
   // A bound moved back by every possible step
   function automatic bound_table_t bound_table(input value_t bound, input logic high);
@@ -103,15 +118,15 @@ module elb_lms_centre
     return at_least(TREE_COMPARE_W'(a), TREE_COMPARE_W'(b)) ? b : a;
   endfunction
 
-  // Coarsest step of the decision-driven coefficients, the smallest exponent. Gains start at
-  // sub-converter 1 and skews at 0.
-  function automatic logic [SHIFT_W-1:0] coarsest(
-      input logic [SUBADCS-1:0][EXPONENT_W-1:0] exponents, input int unsigned first);
+  function automatic logic [EXPONENT_W-1:0] lower(input logic [EXPONENT_W-1:0] a,
+                                                  input logic [EXPONENT_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Coarsest step of the set, the smallest exponent, as a pairwise tree
+  function automatic logic [SHIFT_W-1:0] coarsest(input exponents_t exponents);
     logic [EXPONENT_W-1:0] lowest;
-    lowest = exponents[SUBADCS-1];
-    for (int unsigned sub = first; sub < SUBADCS - 1; sub++) begin
-      if (exponents[sub] < lowest) lowest = exponents[sub];
-    end
+    lowest = lower(lower(exponents[0], exponents[1]), lower(exponents[2], exponents[3]));
     return SHIFT_W'(EXPONENT_W'(STEP_UNIT_SHIFT) - lowest);
   endfunction
 
@@ -162,34 +177,38 @@ module elb_lms_centre
   // band when sum - 4 centre + band < 0
   function automatic set_view_t set_view(input set_t values, input value_t centre,
                                          input logic [CENTRE_BAND_W-1:0] band,
-                                         input logic [SHIFT_W-1:0] shift);
+                                         input exponents_t exponents);
     set_view_t  view;
     deviation_t set_centre;
     set_centre    = deviation_t'(centre) <<< SUB_W;
-    view.above    = !set_sum_negative(values, ~deviation_t'(band) - set_centre);
-    view.below    = set_sum_negative(values, deviation_t'(band) - set_centre);
-    view.largest  = larger(larger(values[0], values[1]), larger(values[2], values[3]));
-    view.smallest = smaller(smaller(values[0], values[1]), smaller(values[2], values[3]));
-    view.shift    = shift;
+    view.test.above    = !set_sum_negative(values, ~deviation_t'(band) - set_centre);
+    view.test.below    = set_sum_negative(values, deviation_t'(band) - set_centre);
+    view.test.largest  = larger(larger(values[0], values[1]), larger(values[2], values[3]));
+    view.test.smallest = smaller(smaller(values[0], values[1]), smaller(values[2], values[3]));
+    view.exponents = exponents;
     return view;
   endfunction
 
   // Above the band steps down and below minus the band steps up, unless the step takes the
   // smallest or largest coefficient to or beyond its bound
-  function automatic sum_sign_e set_dir(input set_view_t view, input bound_table_t high_bound,
+  function automatic sum_sign_e set_dir(input set_test_t view, input logic [SHIFT_W-1:0] shift,
+                                        input bound_table_t high_bound,
                                         input bound_table_t low_bound);
     logic reach_high;
     logic reach_low;
-    reach_high = at_least(TREE_COMPARE_W'(view.largest), TREE_COMPARE_W'(high_bound[view.shift]));
-    reach_low  = at_least(TREE_COMPARE_W'(low_bound[view.shift]), TREE_COMPARE_W'(view.smallest));
+    reach_high = at_least(TREE_COMPARE_W'(view.largest), TREE_COMPARE_W'(high_bound[shift]));
+    reach_low  = at_least(TREE_COMPARE_W'(low_bound[shift]), TREE_COMPARE_W'(view.smallest));
     if (view.above) return reach_low ? SUM_ZERO : SUM_NEGATIVE;
     else if (view.below) return reach_high ? SUM_ZERO : SUM_POSITIVE;
     return SUM_ZERO;
   endfunction
 
-  close_view_t view_d;
-  close_view_t view_q;
-  logic        view_fresh_q;
+  close_view_t   view_d;
+  close_view_t   view_q;
+  logic          view_fresh_q;
+  centre_shift_t shift_d;
+  centre_shift_t shift_q;
+  logic          shift_fresh_q;
   centre_dir_t dir_d;
   centre_dir_t dir_q;
   set_t        gain_set;
@@ -204,9 +223,9 @@ module elb_lms_centre
   always_comb begin
     view_d = VIEW_RESET;
     view_d.gain = set_view(gain_set, VALUE_W'(GAIN_ONE), cfg_gain_band,
-                           coarsest({coef_centre_gain_exponent, EXPONENT_W'(0)}, 1));
+                           {coef_centre_gain_exponent, NO_EXPONENT});
     if (VARIANT == VARIANT_GOS) begin
-      view_d.skew = set_view(skew_set, '0, cfg_skew_band, coarsest(coef_centre_skew_exponent, 0));
+      view_d.skew = set_view(skew_set, '0, cfg_skew_band, coef_centre_skew_exponent);
     end
   end
 
@@ -232,9 +251,36 @@ module elb_lms_centre
       .q     (view_fresh_q)
   );
 
-  // Directions, one edge after the view
-  assign dir_d.gain = set_dir(view_q.gain, GAIN_HIGH_BOUND, GAIN_LOW_BOUND);
-  assign dir_d.skew = set_dir(view_q.skew, SKEW_HIGH_BOUND, SKEW_LOW_BOUND);
+  // Common steps, one edge after the view
+  assign shift_d.gain = coarsest(view_q.gain.exponents);
+  assign shift_d.skew = (VARIANT == VARIANT_GOS) ? coarsest(view_q.skew.exponents)
+                                                 : SKEW_SHIFT_RESET;
+
+  elb_tmr_reg #(
+      .WIDTH      ($bits(centre_shift_t)),
+      .RESET_VALUE(SHIFT_RESET)
+  ) u_shift_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(view_fresh_q),
+      .d     (shift_d),
+      .q     (shift_q)
+  );
+
+  elb_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_shift_fresh_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .d     (view_fresh_q),
+      .q     (shift_fresh_q)
+  );
+
+  // Directions, one edge after the common steps
+  assign dir_d.gain = set_dir(view_q.gain.test, shift_q.gain, GAIN_HIGH_BOUND, GAIN_LOW_BOUND);
+  assign dir_d.skew = set_dir(view_q.skew.test, shift_q.skew, SKEW_HIGH_BOUND, SKEW_LOW_BOUND);
 
   elb_tmr_reg #(
       .WIDTH      ($bits(centre_dir_t)),
@@ -242,14 +288,14 @@ module elb_lms_centre
   ) u_dir_reg (
       .clk   (clk),
       .rst_n (rst_n),
-      .enable(view_fresh_q),
+      .enable(shift_fresh_q),
       .d     (dir_d),
       .q     (dir_q)
   );
 
   assign centre_step_gain_dir   = dir_q.gain;
   assign centre_step_skew_dir   = dir_q.skew;
-  assign centre_step_gain_shift = view_q.gain.shift;
-  assign centre_step_skew_shift = view_q.skew.shift;
+  assign centre_step_gain_shift = shift_q.gain;
+  assign centre_step_skew_shift = shift_q.skew;
 
 endmodule

@@ -137,10 +137,43 @@ module elb_lms_vote
     return SUM_ZERO;
   endfunction
 
+  // The skew window sums are added and tested with log-depth trees, because synthesis builds a
+  // plain 28-bit add as a ripple chain, and with the boundary select in front of it that chain
+  // does not fit the cycle.
+  localparam int unsigned SUM_LEVELS = $clog2(SKEW_SUM_W);
+
+  function automatic skew_sum_t tree_add(input skew_sum_t a, input skew_sum_t b);
+    logic [SKEW_SUM_W-1:0] generate_bits;
+    logic [SKEW_SUM_W-1:0] propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int unsigned level = 0; level < SUM_LEVELS; level++) begin
+      for (int position = SKEW_SUM_W - 1; position >= (1 << level); position--) begin
+        generate_bits[position] = generate_bits[position]
+                               || (propagate_bits[position] && generate_bits[position-(1<<level)]);
+        propagate_bits[position] = propagate_bits[position]
+                                && propagate_bits[position-(1<<level)];
+      end
+    end
+    return a ^ b ^ {generate_bits[SKEW_SUM_W-2:0], 1'b0};
+  endfunction
+
+  function automatic logic tree_any(input skew_sum_t value);
+    logic [(1<<SUM_LEVELS)-1:0] bits;
+    bits = '0;
+    bits[SKEW_SUM_W-1:0] = value;
+    for (int unsigned level = 0; level < SUM_LEVELS; level++) begin
+      for (int unsigned pair = 0; pair < ((1 << SUM_LEVELS) >> (level + 1)); pair++) begin
+        bits[pair] = bits[2*pair] || bits[2*pair+1];
+      end
+    end
+    return bits[0];
+  endfunction
+
   function automatic sum_sign_e skew_sign(input skew_sum_t sum);
     if (sum[SKEW_SUM_W-1]) begin
       return SUM_NEGATIVE;
-    end else if (sum != '0) begin
+    end else if (tree_any(sum)) begin
       return SUM_POSITIVE;
     end
     return SUM_ZERO;
@@ -281,6 +314,9 @@ module elb_lms_vote
     logic           [            4:1]                 clean_q;
     logic                                             before_clean_d;
     logic                                             before_clean_q;
+    skew_decision_t [    SUBADCS-1:0]                 skew_with;
+    skew_decision_t [    SUBADCS-1:0]                 skew_without;
+    logic           [    SUBADCS-1:0]                 skew_keep;
     logic           [            1:0]                 over_range_s1;
     logic                                             span_blocked;
 
@@ -491,10 +527,20 @@ module elb_lms_vote
     assign skew_edge_keep[0] = before_clean_q;
     assign skew_edge_keep[1] = clean_q[3] && !settling_next;
 
-    assign skew_entry[0] = skew_edge_keep[0] ? full_s4[0] : part_s4[PART_INNER0];
-    assign skew_entry[1] = part_s4[PART_SUB1];
-    assign skew_entry[2] = part_s4[PART_SUB2];
-    assign skew_entry[3] = skew_edge_keep[1] ? full_s4[1] : part_s4[PART_INNER3];
+    // Decision of each skew with and without its boundary part
+    assign skew_with[0] = full_s4[0];
+    assign skew_with[1] = part_s4[PART_SUB1];
+    assign skew_with[2] = part_s4[PART_SUB2];
+    assign skew_with[3] = full_s4[1];
+    assign skew_without[0] = part_s4[PART_INNER0];
+    assign skew_without[1] = part_s4[PART_SUB1];
+    assign skew_without[2] = part_s4[PART_SUB2];
+    assign skew_without[3] = part_s4[PART_INNER3];
+    assign skew_keep = {skew_edge_keep[1], 2'b11, skew_edge_keep[0]};
+
+    for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_entry
+      assign skew_entry[sub] = skew_keep[sub] ? skew_with[sub] : skew_without[sub];
+    end
 
     // The differentiator of a beat reads the previous and the next beat, so an over-range bit
     // in either one keeps the beat out of the skew window. The stage 1 beat sees the previous
@@ -517,13 +563,27 @@ module elb_lms_vote
       gate_span.skipped[LOOP_SKEW] = gate_s1.skipped[LOOP_SKEW] || span_blocked;
     end
 
-    // Skew window sums
+    // Skew window sums. The keep flag of a boundary part arrives late, so s_0 and s_3 add both
+    // candidates and pick the sum and its sign at the end.
     for (genvar sub = 0; sub < SUBADCS; sub++) begin : gen_skew_sum
       skew_sum_t                         sum_next;
+      sum_sign_e                         sign_next;
       skew_sum_t                         sum_d;
       logic      [$bits(sum_sign_e)-1:0] sign_q;
 
-      assign sum_next = skew_sum_q[sub] + skew_sum_t'(skew_entry[sub]);
+      if (sub == 0 || sub == SUBADCS - 1) begin : gen_boundary
+        skew_sum_t sum_with;
+        skew_sum_t sum_without;
+
+        assign sum_with = tree_add(skew_sum_q[sub], skew_sum_t'(skew_with[sub]));
+        assign sum_without = tree_add(skew_sum_q[sub], skew_sum_t'(skew_without[sub]));
+        assign sum_next = skew_keep[sub] ? sum_with : sum_without;
+        assign sign_next = skew_keep[sub] ? skew_sign(sum_with) : skew_sign(sum_without);
+      end else begin : gen_inner
+        assign sum_next  = tree_add(skew_sum_q[sub], skew_sum_t'(skew_with[sub]));
+        assign sign_next = skew_sign(sum_next);
+      end
+
       assign sum_d = sum_clear[LOOP_SKEW] ? '0 : sum_next;
 
       elb_tmr_reg #(
@@ -544,7 +604,7 @@ module elb_lms_vote
           .clk   (clk),
           .rst_n (rst_n),
           .enable(close[LOOP_SKEW]),
-          .d     (skew_sign(sum_next)),
+          .d     (sign_next),
           .q     (sign_q)
       );
 
