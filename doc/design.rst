@@ -241,7 +241,8 @@ right and left neighbours, so α has at most three signed powers of two and
 the loop stays free of multipliers. Shifting the part sums, not each level,
 needs 36 shifters instead of 54, and the floors of P and N cancel on
 average. ``ALPHA_CFG`` travels with its beat through three registers, so a
-write never splits a beat. The reset value 0 leaves the term off.
+write never splits a beat. The reset value, 0.6875 (2^-1 + 2^-2 - 2^-4),
+comes from the loop model, and writing 0 turns the term off.
 
 The magnitude sums take four register stages in all, and we delay the
 offset and gain decisions by the same four, so all three loop types enter

@@ -493,8 +493,8 @@ read the requirements, the changed plan and the loop model's figures.
      - high
      - The leak is budgeted and the loop model reports its share. The skew
        parts add the alpha value Σ_t σ_t ((P >> e_t) - (N >> e_t)), with
-       α of up to three signed powers of two in ``ALPHA_CFG`` (reset 0, the
-       term off).
+       α of up to three signed powers of two in ``ALPHA_CFG``, reset to
+       0.6875 from the loop model.
      - The loop model with and without the term; ``a_decision`` in
        ``elb_lms_vote_chk`` recomputes every part with the term
    * - SR-3

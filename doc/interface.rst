@@ -729,7 +729,7 @@ constants.
    * - 0x190
      - ``ALPHA_CFG``
      - RW
-     - 0x00000000
+     - 0x00C48281
      - gain-leak term of the skew decision
    * - 0x200
      - ``OVR_CAPTURE``
@@ -895,15 +895,15 @@ CHANGE_CFG    11:0  LENGTH        RW     1024           change block length C, 1
 CHANGE_CFG    27:16 BOUND         RW     176            change bound E, 1 to C - 1 steps
 CENTRE_CFG    15:0  GAIN          RW     2048           dead band of the gain set, raw units
 CENTRE_CFG    31:16 SKEW          RW     2048           dead band of the skew set, raw units
-ALPHA_CFG     3:0   SHIFT0        RW     0              e_0 of term 0, 1 to 12 when ON0 is 1
+ALPHA_CFG     3:0   SHIFT0        RW     1              e_0 of term 0, 1 to 12 when ON0 is 1
 ALPHA_CFG     6     NEG0          RW     0              term 0 is -2^-e_0, not +2^-e_0
-ALPHA_CFG     7     ON0           RW     0              term 0 is in use
-ALPHA_CFG     11:8  SHIFT1        RW     0              the same for term 1
+ALPHA_CFG     7     ON0           RW     1              term 0 is in use
+ALPHA_CFG     11:8  SHIFT1        RW     2              the same for term 1
 ALPHA_CFG     14    NEG1          RW     0              the same for term 1
-ALPHA_CFG     15    ON1           RW     0              the same for term 1
-ALPHA_CFG     19:16 SHIFT2        RW     0              the same for term 2
-ALPHA_CFG     22    NEG2          RW     0              the same for term 2
-ALPHA_CFG     23    ON2           RW     0              the same for term 2
+ALPHA_CFG     15    ON1           RW     1              the same for term 1
+ALPHA_CFG     19:16 SHIFT2        RW     4              the same for term 2
+ALPHA_CFG     22    NEG2          RW     1              the same for term 2
+ALPHA_CFG     23    ON2           RW     1              the same for term 2
 OVR_CAPTURE   3:0   OVER_RANGE    W1C    0              bit k set when a sample of sub-converter
                                                         k was over range
 FRAME_STATUS  1:0   STATE         RO     0              0 SEARCH, 1 CONFIRM, 2 LOCKED
@@ -953,8 +953,12 @@ LOOP_GEAR     29:12 DWELL         RO     0              dwell count
 The reset value of ``LOOP_STATE[c]`` shows the acquisition exponent of its
 loop type. The defaults of ``LOOP_ACQ``, ``LOOP_TRACK``, ``LOCK_CFG``,
 ``DWELL_CFG``, ``CHANGE_CFG`` and ``CENTRE_CFG`` were chosen with the NumPy
-loop model (``dv/model/loop_model.py``). ``ALPHA_CFG`` resets to 0, which
-leaves the alpha term of the skew decision off. A ``CENTRE_CFG`` dead band under
+loop model (``dv/model/loop_model.py``), and so was ``ALPHA_CFG``, whose
+reset value 0x00C48281 sets α = 2^-1 + 2^-2 - 2^-4 = 0.6875, the nearest
+three-term value below the cancelling α of the test multitone (0.708) and of
+band-limited noise over 0.05 to 0.45 fs (0.710). After 2^28 samples it
+moved the worst of 8 averaged image spurs from -63.8 to -65.7 dBc in the
+model. Writing 0 turns the term off. A ``CENTRE_CFG`` dead band under
 2 · 2^(20-a) lets the set swing by one common step every window. The
 ``sw/elb_tiadc_regs.h`` header gives every register's offset and reset value
 and every field's shift and mask under the names of this table
@@ -1260,8 +1264,8 @@ is in use with NEGt = 0 and -1 with NEGt = 1, and e_t is its SHIFTt. P and N
 are not negative, and ``>>`` drops the low bits (a floor). So the part adds
 about α (P - N) with α = Σ_t σ_t 2^-e_t, and the floors of P and N cancel on
 average. The decision of a beat is the sum of the values of its parts that
-are kept (below). For example, ``ALPHA_CFG`` = 0x00C48281 sets α = 2^-1 +
-2^-2 - 2^-4 = 0.6875, and with ``ALPHA_CFG`` = 0 (the reset value) the alpha
+are kept (below). For example, ``ALPHA_CFG`` = 0x00C48281 (the reset value)
+sets α = 2^-1 + 2^-2 - 2^-4 = 0.6875, and with ``ALPHA_CFG`` = 0 the alpha
 values are 0 and the decision is the gap sum alone.
 
 The alpha value is there to cancel a leak of gain error into skew: with
