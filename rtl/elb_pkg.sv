@@ -377,7 +377,7 @@ package elb_pkg;
   localparam int unsigned ALPHA_ON_BIT = 7;
   localparam int unsigned ALPHA_SHIFT_MIN = 1;
   localparam int unsigned ALPHA_SHIFT_MAX = 12;
-  localparam logic [31:0] ALPHA_CFG_RESET = 32'h0000_0000;
+  localparam logic [31:0] ALPHA_CFG_RESET = 32'h00C4_8281;
 
   typedef struct packed {
     logic                     on;

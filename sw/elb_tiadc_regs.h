@@ -256,7 +256,7 @@
 
 /* ALPHA_CFG */
 #define ELB_ALPHA_CFG                           0x190u
-#define ELB_ALPHA_CFG_RESET                     0x00000000u
+#define ELB_ALPHA_CFG_RESET                     0x00C48281u
 #define ELB_ALPHA_CFG_SHIFT0_SHIFT              0u
 #define ELB_ALPHA_CFG_SHIFT0_MASK               0x0000000Fu
 #define ELB_ALPHA_CFG_NEG0_SHIFT                6u

@@ -65,7 +65,7 @@ module elb_scrubber_chk
       33: return 32'h2004_0010;
       34: return 32'h00B0_0400;
       35: return 32'h0800_0800;
-      36: return 32'h0000_0000;
+      36: return 32'h00C4_8281;
       default: return ((index / SUBADCS) % 3 == 0) ? 32'd1048576 : 32'd0;
     endcase
   endfunction
