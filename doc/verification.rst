@@ -696,7 +696,11 @@ on a changed line. The alpha term's row (M064) is killed by
 checked. The test of M060 was changed from ``lms_dir_offset`` to
 ``lms_dir_skew0_band``, because the fault only shows when a second loop type's
 decision slots follow the offsets' in one sequence, and ``lms_dir_offset``
-runs the offset loop alone.
+runs the offset loop alone. All ten rows are killed by their tests in the
+simulator: M057 and M064 by the loop model's check of every step, M058 by the
+vote checker, M059 by the stream monitor, M065 by the alarm check of
+``stream_backpressure``, and the other FIFO rows by the FIFO and stream
+checkers.
 
 M031 changes the reset value of the aligner's agreement count, which shows in
 ``FRAME_STATUS`` for one cycle after reset. ``a_count_search`` in
