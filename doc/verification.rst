@@ -169,9 +169,11 @@ without failing the target.
    * - 
      - ``stream_break_lock_drop``, ``stream_break_resets``
      - the break mark on the first block after lock, after blocks refused by
-       a stall, after a moved pulse and relock, and after each reset (short
-       and long, in traffic), with at least 10 unmarked blocks after each
-       cause and bursty backpressure at the end (CR-3)
+       a stall, after a moved pulse and relock, after a stall that lasts
+       across a relock (refused blocks on both sides of the loss, one mark),
+       and after each reset (short and long, in traffic), with at least 10
+       unmarked blocks after each cause and bursty backpressure at the end
+       (CR-3)
    * - resets
      - ``reset_adc_*``, ``reset_sys_*``
      - each reset alone, one cycle and long, in traffic and with

@@ -955,12 +955,13 @@ task automatic stream_tb_break_stage(elb_env env, string stage, int unsigned cau
                        env.sb.unmarked_blocks - unmarked_before));
 endtask
 
-// The break mark after lock, after blocks refused for room and after lock lost to a moved pulse
-// and regained. Every block is checked by the scoreboard; the stages make sure each cause occurs
+// The break mark after lock, after blocks refused for room, after lock lost to a moved pulse
+// and regained, and after both at once with the first blocks after lock refused. Every block is checked by the scoreboard; the stages make sure each cause occurs
 // and that unmarked blocks follow it.
 task automatic stream_break_lock_drop(elb_env env);
   int unsigned cause_before;
   int unsigned unmarked_before;
+  int unsigned skipped_before;
   longint unsigned period;
   longint unsigned boundary;
   period = 16;
@@ -995,6 +996,28 @@ task automatic stream_break_lock_drop(elb_env env);
   env.wait_adc(600);
   stream_tb_break_stage(env, "after relock", env.sb.marks_after_gap, cause_before, 1,
                         unmarked_before, 20);
+
+  // Lock lost to a moved pulse while a stall refuses blocks, and regained with the FIFO still
+  // full, so the first blocks after lock are refused too. The breaks meet, and the first block
+  // written after them carries one mark.
+  cause_before = env.sb.marks_after_gap;
+  unmarked_before = env.sb.unmarked_blocks;
+  skipped_before = env.frame_model.skipped_frames;
+  stream_tb_ready(env, 0);
+  env.wait_sys(1000 + $urandom_range(500));
+  boundary = env.conv.next_beat() + 2 * period;
+  boundary = boundary - (boundary - env.conv.sync_first) % period;
+  stream_tb_wait_beat(env, boundary - 4);
+  env.conv.set_sync_train(boundary + 1 + $urandom_range(3), period);
+  env.wait_adc(int'(period) * 8);
+  stream_tb_wait_lock(env, period * 8);
+  env.wait_adc(int'(period) * 2);
+  stream_tb_ready(env, 100);
+  env.wait_adc(600);
+  stream_tb_break_stage(env, "after a stall across relock", env.sb.marks_after_gap, cause_before,
+                        1, unmarked_before, 20);
+  if (env.frame_model.skipped_frames == skipped_before)
+    env.fail("stream: the stall across relock refused no block; stimulus error");
 
   // Backpressure bursts without a refusal mark nothing
   unmarked_before = env.sb.unmarked_blocks;
