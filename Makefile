@@ -211,7 +211,7 @@ $(CHAN_SYN_DIR)/tmr.txt: $(CHAN_SYN_INPUTS)
 	SYN_TOP=$(CHAN_TOP) SYN_FILELIST=$(CHAN_FILELIST) SYN_OUT=$(@D) \
 	  SYN_LIBS="$(SYN_STDCELL_LIB) $(SYN_MACRO_LIBS)" SYN_TECH_LEF=$(SYN_TECH_LEF) SYN_LEFS="$(SYN_LEFS)" \
 	  SYN_SDC=$(CHAN_SDC) SYN_CLOCKS="$(CHAN_CLOCKS)" SYN_RESETS="$(CHAN_RESETS)" SYN_THREADS=$(SYN_THREADS) \
-	  SYN_KEEP_NETS= SYN_STAGES= SYN_AIM=$(CHAN_SYN_AIM) $(SYN_RUN) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	  SYN_KEEP_NETS= SYN_STAGES= $(SYN_RUN) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 	python3 syn/tmr_count.py $(@D)/$(CHAN_TOP).v --top $(CHAN_TOP) > $@.tmp
 	mv $@.tmp $@
 
