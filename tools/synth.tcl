@@ -60,8 +60,8 @@ if {[info exists ::env(SYN_STAGES)] && [string trim $::env(SYN_STAGES)] ne ""} {
 # estimate, while report_checks times the fan-out trees that layout will size at their
 # smallest cells, so without room the reports show a few paths late. At 3% a one-line RTL
 # change moved the reported slack by 0.3 ns.
-# SYN_AIM, if set, replaces that share for a design whose arithmetic the layout estimate
-# times further from report_checks (see the channelizer's synthesis settings).
+# SYN_AIM, if set, replaces that share, for a unit synthesized alone whose arithmetic the
+# layout estimate times further from report_checks (see README.rst).
 set aim 0.95
 if {[info exists ::env(SYN_AIM)] && [string trim $::env(SYN_AIM)] ne ""} {
   set aim $::env(SYN_AIM)
