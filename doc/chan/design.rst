@@ -554,6 +554,46 @@ and ``u_post.sample_s10`` (``out_sample_t [15:0]``, packed, 512 bits) holds the
 16 saturated samples of one part. A bit of the first changes the FFT output of
 one part of one frame, a bit of the second one sample of one channel.
 
+Synthesis
+~~~~~~~~~
+
+Each unit was synthesized alone at the slow corner, 10.417 ns, with the
+settings of ``make synth-chan`` and constraints that give its ports 1 ns on
+either side. The timing report has ideal clocks and wires by fan-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (mm2)
+     - Worst setup slack, aim 95%
+     - Worst setup slack, aim 80%
+   * - ``elb_chan_fft``
+     - 132,423
+     - 17,870
+     - 1.95
+     - -1.81 ns
+     - +0.15 ns
+   * - ``elb_chan_post``
+     - 167,725
+     - 15,323
+     - 2.20
+     - -1.42 ns
+     - +0.33 ns
+
+The cells, flops and area are those at 80%, which took under 1% more area
+than 95%, and the post stage's figures at 95% are from before its sign
+registers (see ``tools/README.rst`` on the aim). In the whole channelizer the
+report puts the first-stage partial products of ``u_rotate1`` and of the
+split's twiddles up to 2.1 ns late at either aim, while the synthesis
+estimate meets the clock. Those paths start at heavily loaded flops (the sum
+and the difference of the first stage share their lowest bit, and synthesis
+merges the two registers), and the report times their fan-out trees at the
+smallest cells, which the layout builds anew. No layout has been run, so
+whether they close there is open.
+
 Unit bench
 ~~~~~~~~~~
 
