@@ -678,7 +678,10 @@ Output buffer
 
 ``elb_chan_out`` holds two entries. The head drives the port, so ``tdata``,
 ``tdest``, ``tuser`` and ``tlast`` come straight from flops and hold while
-``tvalid`` waits. The second entry takes a beat that arrives while the head is
+``tvalid`` waits. ``tvalid`` is the head's voted valid bit ANDed with the
+reset vote, which keeps the port shut in reset even before the first clock
+edge has reset the entries (a reset held from power-up has no edge of its own
+in simulation). The second entry takes a beat that arrives while the head is
 held. The buffer allows a read when the beats it holds, plus the beat in
 flight from the RAM, minus the beat leaving in this cycle, come to at most
 one. With ``tready`` high this is true in every cycle, so the port sends one
@@ -792,6 +795,42 @@ when the write pointer's slot is taken, and releases only of a draining slot.
 ``elb_chan_out_chk`` checks that the buffer never receives a beat it has no
 room for. ``elb_tmr_chk`` is bound to every ``elb_tmr_reg_mon``.
 
+Formal proof
+~~~~~~~~~~~~
+
+``formal/chan_corner.sby`` takes one port's corner turn and output buffer at
+full size, with sets from the post stage that carry any tags but come in pairs
+(set 1 in the cycle after set 0 of the same frame) and a free ``tready``. The
+RAM model keeps bit 0 of each word. Three runs are part of ``make formal``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Engine
+     - Result
+   * - ``chan_corner``
+     - abc pdr, unbounded, data path cut away
+     - slot states legal, at most one written and one read, ring order from
+       the oldest slot, the slot being written at the write pointer, reads
+       only from full or reading slots, drops only with every slot taken,
+       releases only of draining slots, no beat into a full buffer, AXI4-Stream
+       payload held while ``tvalid`` waits, and every group's channels exactly
+       the enabled ones in increasing order with ``tuser`` and ``tlast`` in
+       place (12 minutes)
+   * - ``chan_corner_data``
+     - abc bmc3, depth 28
+     - a sample bit picked by the solver (one frame and channel for the run)
+       appears at its frame's place in its channel's beat, and ``tdata`` is
+       held while ``tvalid`` waits
+   * - ``chan_corner_cover``
+     - smtbmc, depth 56
+     - a port with all four slots in use, a group of one beat, a full buffer
+
+A drop needs four whole groups first (66 steps), which is past the cover
+depth, so the drop path is reached by the tests with held-off ports instead. A
+write pointer that skipped a slot was found by the unbounded run in 22 steps.
+
 Synthesis
 ---------
 
@@ -800,14 +839,14 @@ synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
 
-The first full run took the whole top to 440,365 cells, 46,204 of them flops,
-and the 16 RAM macros, in 6.83 mm2. The 119 triplicated registers survive as
-357 copies of equal width. The timing report of synthesis (ideal clocks, wires
-by fan-out, before repair) had negative setup slack at the slow corner only in
-the filter bank, the FFT and the post stage, down to -2.36 ns, while its
-layout estimate met the clock with 0.51 ns to spare. No endpoint of the corner
-turns, the output buffers, the registers or the ports came within 0.3 ns of
-the clock. The fast corner met setup with 2.81 ns. Hold with ideal clocks and
-no wires was short by 0.41 ns (slow) and 0.14 ns (fast) at the RAM data inputs,
-which the layout's hold repair is expected to fix. No layout of the
-channelizer has been run yet.
+The last run took the whole top to 464,610 cells, 54,716 of them flops, and
+the 16 RAM macros, in 7.38 mm2. The 121 triplicated registers survive as 363
+copies of equal width. The timing report of synthesis (ideal clocks, wires by
+fan-out, before repair) had negative setup slack at the slow corner only in
+the FFT, the post stage and the filter bank, down to -2.00 ns, while its
+layout estimate met the clock with 0.60 ns to spare. The back end's tightest
+path ran from ``apb_paddr`` through the write check to a counter with 0.10 ns
+left, and the counters now clear from the plain address decode. The fast
+corner met setup with 2.80 ns. Hold with ideal clocks and no wires was short
+by 0.36 ns (slow) and 0.13 ns (fast) at the RAM inputs, which the layout's
+hold repair is expected to fix. No layout of the channelizer has been run yet.
