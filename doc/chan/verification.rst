@@ -5,7 +5,8 @@ The channelizer is verified at the top level by one class-based SystemVerilog
 testbench, ``tb_elb_chan``, written from the interface specification without
 reading the RTL of its units. A transaction-level reference model predicts
 every output beat bit for bit, which groups each port sends and which it may
-drop, the counters, the alarms and every APB response. The same testbench runs
+drop, the counters and the alarms, the error response of every APB access and
+the read data of every configuration register. The same testbench runs
 in the simulator and in Verilator, with the bound checkers of
 ``rtl/chan/checkers/`` compiled in.
 
@@ -111,11 +112,21 @@ triplicated register of the block, in random order with random bits and
 copies, under traffic. Every output beat must still match the model, and
 ``UPSETS`` must read exactly the number of flips. A tap bound into each of the
 16 RAM macros flips one bit of one word, and ``chan_upset_data`` flips bits of
-``u_fft.u_butterfly2.point_q`` and ``u_post.sample_s10`` for one cycle. The
-scoreboard then lets the beats of groups whose input had begun before the
-upset differ in ``tdata`` only, never in ``tdest``, ``tuser`` or ``tlast``, and
-requires every later group to be exact. A flipped data bit can saturate a
-sample, so that test leaves ``SATURATIONS`` unchecked above the model's count.
+the three datapath registers that the design notes name: the filter's history
+``u_pfb.history_q``, ``u_fft.u_butterfly2.point_q`` and ``u_post.sample_s10``.
+The scoreboard then lets the beats of the groups in flight differ in ``tdata``
+only, never in ``tdest``, ``tuser`` or ``tlast``, and requires every other
+group to be exact. For the FFT and post-stage registers these are the groups
+whose input had begun before the flip, and for the history also those that
+start within 48 cycles after it, since a history bit is read by the frames of
+the next 14 beats. The test allows at most 32 changed samples per FFT or
+post-stage flip and 256 (8 frames) per history flip. In the FFT register the
+flip stays in the low 16 bits of a 24-bit component, because a higher bit can
+make a later butterfly wrap, which the FFT's range checkers refuse for any real
+input. A history flip lands just after an edge that took a beat and spares the
+newest beat, which the filter's checker compares with the beat just taken. A
+flipped data bit can saturate a sample, so that test leaves ``SATURATIONS``
+unchecked above the model's count.
 
 Tests
 -----
@@ -212,7 +223,8 @@ then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
      - 48 flips in corner-turn RAM words under random ``tready``
    * - ``chan_upset_data``
      - upset
-     - 48 flips in the FFT and post-stage data registers under traffic
+     - 48 flips in the filter history and the FFT and post-stage data
+       registers under traffic
 
 Running
 -------
@@ -224,6 +236,35 @@ folder of your own and pass ``CHAN_TESTS=<folder>`` (and ``TESTS`` pointing at
 a folder with no lists, to leave Elbeuf-TIADC's out). A failing test that
 stays open is listed in ``dv/chan/tests/known_issues.list`` with its reason.
 
+Results
+-------
+
+The last runs of the lists (``make test-sim`` and ``make test-verilator`` with
+the channelizer's lists only) gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Simulator
+     - Verilator
+   * - list lines passed
+     - 24 of 25
+     - 24 of 25
+   * - failing, in the known-issue list
+     - ``chan_stall_budget``
+     - ``chan_stall_budget``
+   * - latency, every checked group on both ports
+     - 34 cycles
+     - 34 cycles
+
+``chan_stall_budget`` loses one group at each of the 16 phases with a stall of
+31 or 32 cycles, and none with 30. Every one of those drops happens with all
+four slots held at the admission cycle, so the design follows the slot rule of
+the specification, and the 32 cycles stated beside it cannot be met under that
+rule. A sweep of five further seeds of every other test (90 runs, not in the
+lists) passed in the simulator.
+
 Not covered
 -----------
 
@@ -231,5 +272,4 @@ The counters stopping at 0xFFFFFFFF, an alarm set and cleared on the same
 edge, and a counter cleared on the edge of a count are not reached by any
 test, because the testbench cannot place a write on those edges without
 reading internal signals. Neither is a ``BLOCK_LEN`` written below a position
-already counted, nor a ``REALIGN`` written while the block is disabled. The
-filter's history register is not upset, because no name for it is given.
+already counted, nor a ``REALIGN`` written while the block is disabled.

@@ -48,9 +48,12 @@ class elb_chan_scoreboard;
   // Expected latency, the design's constant
   int              latency_ref;
 
-  // Datapath upsets: tdata may differ in groups whose input overlaps an upset
+  // Datapath upsets: tdata may differ in groups whose input overlaps an upset. A history bit is
+  // read by the frames of the next 14 beats, so it reaches groups that start after it.
   longint unsigned upset_cycles[$];
+  longint unsigned upset_history_cycles[$];
   int unsigned     upset_mismatches;
+  int unsigned     upset_samples;
 
   function new(elb_chan_ref_model model);
     this.model = model;
@@ -61,6 +64,7 @@ class elb_chan_scoreboard;
     latency_seen_min = 1 << 30;
     latency_seen_max = -1;
     upset_mismatches = 0;
+    upset_samples = 0;
     flush(0);
   endfunction
 
@@ -248,6 +252,9 @@ class elb_chan_scoreboard;
   function bit upset_near(elb_chan_group group, longint unsigned cycle);
     foreach (upset_cycles[i])
     if (upset_cycles[i] + 2 >= group.first_cycle && upset_cycles[i] <= cycle) return 1'b1;
+    foreach (upset_history_cycles[i])
+    if (upset_history_cycles[i] + 48 >= group.first_cycle && upset_history_cycles[i] <= cycle)
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -309,7 +316,12 @@ class elb_chan_scoreboard;
       // Keep to the first candidate so that one fault gives one report
       foreach (active_expect[port][i]) active_expect[port][i].alive = (i == 0);
     end
-    if (tolerated) upset_mismatches++;
+    if (tolerated) begin
+      elb_chan_beat_t expected_beat = active_expect[port][0].beats[beat_count[port]];
+      upset_mismatches++;
+      for (int j = 0; j < SAMPLES_PER_BEAT; j++)
+        if (seen.data[32*j+:32] != expected_beat.data[32*j+:32]) upset_samples++;
+    end
     beat_count[port]++;
 
     if (seen.last) finish_group(port, cycle);

@@ -34,13 +34,13 @@ task automatic chan_wait_beat(elb_chan_env env, int unsigned beat, int unsigned 
   end
 endtask
 
-// Reads STATUS now and then while the input runs; the monitor checks the status port against
-// every read
+// Reads STATUS and ALARM now and then while the input runs; the monitor checks the status port
+// and alarm_irq against every read
 task automatic chan_poll_status(elb_chan_env env);
   bit [31:0] value;
   while (env.input_queue.size() > BEATS_PER_GROUP) begin
     repeat ($urandom_range(40, 5)) @(env.sys.mon_cb);
-    env.read(REG_STATUS, value);
+    env.read($urandom_range(1) ? REG_STATUS : REG_ALARM, value);
   end
 endtask
 
@@ -144,6 +144,7 @@ task automatic chan_test_multitone_gaps(elb_chan_env env);
   env.gap_percent = 25;
   env.gap_max = 4;
   chan_push_groups(env, 60);
+  chan_poll_status(env);
   env.finish();
 endtask
 
@@ -260,6 +261,7 @@ task automatic chan_test_align_errors(elb_chan_env env);
     end
     chan_push_groups(env, 3);
   end
+  chan_poll_status(env);
   env.finish();
 endtask
 
@@ -549,10 +551,11 @@ task automatic chan_test_upset_ram(elb_chan_env env);
   $display("upset_ram: %0d beats differed in data inside the upset groups", env.scoreboard.upset_mismatches);
 endtask
 
-// Flips in the datapath registers that the design notes name: only the beats of the frame in
+// Flips in the datapath registers that the design notes name: only the beats of the frames in
 // flight may change, in data only
 task automatic chan_test_upset_data(elb_chan_env env);
   int sites[$];
+  int unsigned sample_limit = 0;
   chan_begin(env);
   chan_upset_sites(CHAN_UPSET_DATA, sites);
   env.signal.add_noise_band(0.0, 640.0, 2000.0);
@@ -563,14 +566,34 @@ task automatic chan_test_upset_data(elb_chan_env env);
   chan_push_groups(env, 60);
   repeat (80) @(env.sys.mon_cb);
   for (int i = 0; i < 48 && sites.size() != 0; i++) begin
+    int site = sites[$urandom_range(sites.size() - 1)];
+    int unsigned bit_index = $urandom();
+    // In the FFT, flip one of the low 16 bits of a 24-bit component. A higher bit can make a
+    // later butterfly wrap, which the FFT's range checkers rightly refuse for any real input.
+    if (chan_upset_paths[site] == "u_dut.u_fft.u_butterfly2.point_q")
+      bit_index = DATA_W * $urandom_range(2 * POINTS_PER_CYCLE - 1) + $urandom_range(15);
+    // In the history, a beat other than the newest, which the filter's checker compares with
+    // the beat just taken
+    if (chan_upset_paths[site] == "u_dut.u_pfb.history_q")
+      bit_index = BEAT_W + $urandom_range((HISTORY_BEATS - 3) * BEAT_W - 1);
     repeat ($urandom_range(20, 4)) @(env.sys.mon_cb);
-    env.scoreboard.upset_cycles.push_back(env.cycle + 1);
-    chan_upset_inject(sites[$urandom_range(sites.size() - 1)], 0, $urandom());
+    // A history bit reaches at most 8 frames of every channel, the others one frame
+    if (chan_upset_paths[site] == "u_dut.u_pfb.history_q") begin
+      env.scoreboard.upset_history_cycles.push_back(env.cycle + 1);
+      sample_limit += FRAMES_PER_GROUP * CHANNELS;
+    end else begin
+      env.scoreboard.upset_cycles.push_back(env.cycle + 1);
+      sample_limit += CHANNELS;
+    end
+    chan_upset_inject(site, 0, bit_index);
   end
   env.finish();
-  $display("upset_data: %0d beats differed in data inside the upset groups",
-           env.scoreboard.upset_mismatches);
+  $display("upset_data: %0d beats, %0d samples differed in data inside the upset groups",
+           env.scoreboard.upset_mismatches, env.scoreboard.upset_samples);
   if (env.scoreboard.upset_mismatches == 0) env.fail("no datapath upset reached the output");
+  if (env.scoreboard.upset_samples > sample_limit)
+    env.fail($sformatf("%0d samples changed by 48 upsets, more than the %0d of the frames they reach",
+                       env.scoreboard.upset_samples, sample_limit));
 endtask
 
 // Block lengths other than the group: 5, 0 (no checks), 1 and 32
