@@ -12,7 +12,7 @@ rtl/chan/elb_chan_fft.sv
 rtl/chan/elb_chan_post.sv
 rtl/chan/checkers/elb_chan_fft_chk.sv
 rtl/chan/checkers/elb_chan_fft_range_chk.sv
-rtl/chan/checkers/elb_chan_twiddle_round_chk.sv
+rtl/chan/checkers/elb_chan_fft_rotate_chk.sv
 rtl/chan/checkers/elb_chan_post_chk.sv
 rtl/chan/checkers/elb_chan_fft_post_bind.sv
 dv/chan/unit/tb_elb_chan_fft_post.sv

@@ -8,7 +8,7 @@ rtl/chan/checkers/elb_chan_corner_chk.sv
 rtl/chan/checkers/elb_chan_out_chk.sv
 rtl/chan/checkers/elb_chan_fft_chk.sv
 rtl/chan/checkers/elb_chan_fft_range_chk.sv
-rtl/chan/checkers/elb_chan_twiddle_round_chk.sv
+rtl/chan/checkers/elb_chan_fft_rotate_chk.sv
 rtl/chan/checkers/elb_chan_post_chk.sv
 rtl/chan/checkers/elb_chan_ingress_bind.sv
 rtl/chan/checkers/elb_chan_pfb_bind.sv

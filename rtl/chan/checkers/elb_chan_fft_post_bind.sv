@@ -32,14 +32,13 @@ bind elb_chan_fft_last elb_chan_fft_range_chk #(
     .in_points(in_points)
 );
 
-bind elb_chan_twiddle_round elb_chan_twiddle_round_chk #(
-    .TOTAL_W(TOTAL_W),
-    .SHIFT  (SHIFT - LOW_W),
-    .OUT_W  (OUT_W)
-) u_range_chk (
-    .clk   (clk),
-    .enable(enable[2]),
-    .total (total)
+bind elb_chan_fft_rotate elb_chan_fft_rotate_chk #(
+    .SPAN(SPAN)
+) u_rotate_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_points(in_points)
 );
 
 bind elb_chan_post elb_chan_post_chk #(
