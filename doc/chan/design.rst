@@ -560,6 +560,22 @@ and ``u_post.sample_s10`` (``out_sample_t [15:0]``, packed, 512 bits) holds the
 16 saturated samples of one part. A bit of the first changes the FFT output of
 one part of one frame, a bit of the second one sample of one channel.
 
+Checkers
+~~~~~~~~
+
+``rtl/chan/checkers/elb_chan_fft_post_bind.sv`` binds four checkers.
+``elb_chan_fft_chk`` asserts that a frame is formed at most every other cycle,
+that every formed frame leaves as part 0 and then part 1 exactly 14 cycles
+later with its tag and that nothing else leaves, that both halves of a frame
+carry the same ``history_ok``, and that the first stage fits the data width.
+``elb_chan_fft_range_chk`` (on every butterfly stage) and
+``elb_chan_fft_rotate_chk`` (on every rotation stage) recompute the exact
+values of their stage from its inputs and assert that they fit. ``elb_chan_post_chk``
+asserts the part order at the input, set 0 exactly 12 cycles after part 0 and
+set 1 right after it, the same tag on both ports, a shadow that changes only
+when it loads, at most 16 saturations a cycle, and 2X within the split width
+with either sign.
+
 Synthesis
 ~~~~~~~~~
 
