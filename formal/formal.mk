@@ -4,7 +4,7 @@
 # at full size, with the RAM keeping one bit per word.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= 3
-# The channelizer's corner-turn proof took 12 minutes beside other runs
+# The channelizer's corner-turn proof took 6 minutes alone and 12 beside other runs
 FORMAL_TIMEOUT ?= 1200
 
 FORMAL_RUNS := \
