@@ -32,26 +32,17 @@ module elb_chan_corner
     logic [FRAME_W-1:0]      frame;
   } write_state_t;
 
+  typedef logic [PORT_CHANNELS-1:0] port_mask_t;
+
+  // The read side keeps the channels of its slot still to be read, so that the choice of the
+  // next channel starts from flops and not from the slot's mask behind a multiplexer
   typedef struct packed {
-    logic [SLOT_INDEX_W-1:0]    slot;
-    logic [LOCAL_CHANNEL_W-1:0] channel;
+    logic [SLOT_INDEX_W-1:0] slot;
+    port_mask_t              pending;
+    logic                    first;
   } read_state_t;
 
-  typedef logic [PORT_CHANNELS-1:0] port_mask_t;
   typedef logic [$bits(slot_state_e)-1:0] slot_bits_t;
-
-  // Lowest enabled channel of a mask at or above a channel
-  function automatic logic [LOCAL_CHANNEL_W:0] first_from(input port_mask_t mask,
-                                                          input logic [LOCAL_CHANNEL_W:0] from);
-    logic [LOCAL_CHANNEL_W:0] found;
-    found = {1'b1, LOCAL_CHANNEL_W'(0)};
-    for (int channel = PORT_CHANNELS - 1; channel >= 0; channel--) begin
-      if (mask[channel] && (LOCAL_CHANNEL_W + 1)'(channel) >= from) begin
-        found = (LOCAL_CHANNEL_W + 1)'(channel);
-      end
-    end
-    return found;
-  endfunction
 
   // Lowest enabled channel of a mask that is not empty
   function automatic logic [LOCAL_CHANNEL_W-1:0] lowest(input port_mask_t mask);
@@ -91,12 +82,12 @@ module elb_chan_corner
   logic                                                write_enable;
   logic                                                complete;
   slot_state_e                                         read_slot_state;
-  port_mask_t                                          read_mask;
-  logic                                                read_start;
   logic                                                readable;
   logic                                                issue;
   logic         [LOCAL_CHANNEL_W-1:0]                  read_channel;
-  logic         [  LOCAL_CHANNEL_W:0]                  read_next;
+  port_mask_t                                          read_remaining;
+  logic         [   SLOT_INDEX_W-1:0]                  read_slot_next;
+  logic                                                read_reload;
   logic                                                read_last;
   logic         [          BANKS-1:0][BANK_ADDR_W-1:0] bank_write_addr;
   out_sample_t  [          BANKS-1:0]                  bank_write_data;
@@ -146,22 +137,31 @@ module elb_chan_corner
 
   // Read side
   assign read_slot_state = slot_state_e'(slot_q[read_q.slot]);
-  assign read_mask       = mask_q[read_q.slot];
-  assign read_start      = read_slot_state == SLOT_FULL;
-  assign readable        = read_start || read_slot_state == SLOT_READING;
+  assign readable        = read_slot_state == SLOT_FULL || read_slot_state == SLOT_READING;
   assign issue           = readable && out_corner_ready;
 
-  assign read_channel    = read_start ? lowest(read_mask) : read_q.channel;
-  assign read_next       = first_from(read_mask, {1'b0, read_channel} + 1'b1);
-  assign read_last       = read_next[LOCAL_CHANNEL_W];
+  assign read_channel    = lowest(read_q.pending);
+  assign read_remaining  = read_q.pending & ~(port_mask_t'(1) << read_channel);
+  assign read_last       = read_remaining == '0;
+  assign read_slot_next  = read_q.slot + 1'b1;
 
+  // The pending channels are loaded when the read side moves on to a slot, from the mask it
+  // latched at admission, and again when the slot the read side waits on is admitted
   always_comb begin
     read_d = read_q;
     if (issue) begin
-      read_d.channel = read_next[LOCAL_CHANNEL_W-1:0];
+      read_d.pending = read_remaining;
+      read_d.first   = 1'b0;
       if (read_last) begin
-        read_d.slot = read_q.slot + 1'b1;
+        read_d.slot    = read_slot_next;
+        read_d.pending = mask_q[read_slot_next];
+        read_d.first   = 1'b1;
       end
+    end
+    read_reload = admit && write_q.slot == read_d.slot;
+    if (read_reload) begin
+      read_d.pending = post_corner_tag.mask;
+      read_d.first   = 1'b1;
     end
   end
 
@@ -170,7 +170,7 @@ module elb_chan_corner
   assign beat_d = '{
           valid: issue,
           slot: read_q.slot,
-          first: read_start,
+          first: read_q.first,
           last: read_last,
           channel: read_channel
       };
