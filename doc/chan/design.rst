@@ -672,9 +672,14 @@ inner pipeline. The read side moves on to the next full slot as soon as it has
 read the last channel of the current one, so back-to-back groups leave without
 a gap.
 
-The read side starts a slot at its lowest enabled channel and, after each
-read, finds the next enabled channel above the one just read. Both are
-priority encoders over the slot's 16 mask bits, inside one cycle. A read is
+The read side keeps the channels of its slot that are still to be read
+(``pending`` in ``u_read``). It reads the lowest pending channel, and the beat
+is the last of the group when no other channel is pending. When the last
+channel of a slot is read, ``pending`` is loaded with the mask that the next
+slot latched at admission, and when the slot that the read side waits on is
+admitted, with the admitted mask. The choice of the channel thus starts from
+flops. An earlier form took the slot's mask through a multiplexer into two
+priority encoders and missed the clock by 0.57 ns in the whole block. A read is
 issued only while the output buffer has room for it (see below). The tag of
 the read (slot, local channel, first, last) follows the RAM's one cycle of
 latency in a triplicated register, ``u_beat_r1``.
@@ -774,7 +779,7 @@ flops are ``value_q``). Paths are from ``elb_chan``.
    * - ``gen_port[n].u_corner.u_write``
      - write pointer and frame being written
    * - ``gen_port[n].u_corner.u_read``
-     - read pointer and next channel
+     - read pointer, pending channels and first-beat flag
    * - ``gen_port[n].u_corner.u_beat_r1``
      - tag of the read in flight
    * - ``gen_port[n].u_out.gen_entry[e].u_tag``
