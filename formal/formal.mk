@@ -4,8 +4,8 @@
 # at full size, with the RAM keeping one bit per word.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_JOBS ?= 3
-# The channelizer's corner-turn proof took 6 minutes alone and 12 beside other runs
-FORMAL_TIMEOUT ?= 1200
+# The channelizer's corner-turn proof took 6 to 16 minutes, depending on the other runs beside it
+FORMAL_TIMEOUT ?= 2400
 
 FORMAL_RUNS := \
   tmr_vote=formal/tmr_vote.sby \

@@ -828,7 +828,7 @@ RAM model keeps bit 0 of each word. Three runs are part of ``make formal``:
        releases only of draining slots, no beat into a full buffer, AXI4-Stream
        payload held while ``tvalid`` waits, and every group's channels exactly
        the enabled ones in increasing order with ``tuser`` and ``tlast`` in
-       place (6 to 12 minutes)
+       place (6 to 16 minutes)
    * - ``chan_corner_data``
      - abc bmc3, depth 28
      - a sample bit picked by the solver (one frame and channel for the run)
