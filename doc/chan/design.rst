@@ -850,14 +850,14 @@ synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
 
-The last run took the whole top to 464,610 cells, 54,716 of them flops, and
-the 16 RAM macros, in 7.38 mm2. The 121 triplicated registers survive as 363
+The last run took the whole top to 487,158 cells, 58,119 of them flops, and
+the 16 RAM macros, in 7.73 mm2. The 130 triplicated registers survive as 390
 copies of equal width. The timing report of synthesis (ideal clocks, wires by
 fan-out, before repair) had negative setup slack at the slow corner only in
-the FFT, the post stage and the filter bank, down to -2.00 ns, while its
-layout estimate met the clock with 0.60 ns to spare. The back end's tightest
-path ran from ``apb_paddr`` through the write check to a counter with 0.10 ns
-left, and the counters now clear from the plain address decode. The fast
-corner met setup with 2.80 ns. Hold with ideal clocks and no wires was short
-by 0.36 ns (slow) and 0.13 ns (fast) at the RAM inputs, which the layout's
-hold repair is expected to fix. No layout of the channelizer has been run yet.
+the FFT and the post stage, down to -1.72 ns, while its layout estimate met
+the clock with 0.72 ns to spare. No endpoint of the corner turns, the output
+buffers, the registers or the ports came within 0.3 ns of the clock. The fast
+corner met setup with 2.76 ns. Hold with ideal clocks and no wires was short by
+0.30 ns (slow, at a RAM data input) and 0.10 ns (fast, at ``status[0]``),
+which the layout's hold repair is expected to fix. No layout of the
+channelizer has been run yet.
