@@ -107,9 +107,9 @@ Upsets
 
 A tap bound into every ``elb_tmr_reg_mon`` flips one bit of one copy just after
 a clock edge and releases it at the falling edge, so the next edge sees one
-disagreeing copy once. ``chan_upset_tmr`` does this once for every
-triplicated register of the block, in random order with random bits and
-copies, under traffic. Every output beat must still match the model, and
+disagreeing copy once. ``chan_upset_tmr`` does this three times for every
+triplicated register of the block, once per copy, in random order with random
+bits, under traffic. Every output beat must still match the model, and
 ``UPSETS`` must read exactly the number of flips. A tap bound into each of the
 16 RAM macros flips one bit of one word, and ``chan_upset_data`` flips bits of
 the three datapath registers that the design notes name: the filter's history
@@ -217,7 +217,8 @@ then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
        strobes
    * - ``chan_upset_tmr``
      - upset
-     - one flip in one copy of every triplicated register under traffic
+     - 390 flips (three passes over the 130 triplicated registers, one copy
+       each time) under traffic
    * - ``chan_upset_ram``
      - upset
      - 48 flips in corner-turn RAM words under random ``tready``

@@ -517,13 +517,16 @@ task automatic chan_test_upset_tmr(elb_chan_env env);
   env.signal.add_tone(27 * CHAN_SPACING_MHZ - 2.0, 3000.0);
   env.gap_percent = 5;
   env.gap_max = 2;
-  chan_push_groups(env, 5 + sites.size() * 6 / BEATS_PER_GROUP);
+  chan_push_groups(env, 5 + 3 * sites.size() * 6 / BEATS_PER_GROUP);
   repeat (60) @(env.sys.mon_cb);
-  sites.shuffle();
-  foreach (sites[i]) begin
-    chan_upset_inject(sites[i], $urandom_range(2), $urandom());
-    env.upsets_expected++;
-    repeat (3) @(env.sys.mon_cb);
+  // Three passes, each site once per pass in a new order, on a different copy each time
+  for (int pass = 0; pass < 3; pass++) begin
+    sites.shuffle();
+    foreach (sites[i]) begin
+      chan_upset_inject(sites[i], (pass + i) % 3, $urandom());
+      env.upsets_expected++;
+      repeat (3) @(env.sys.mon_cb);
+    end
   end
   env.finish();
 endtask
