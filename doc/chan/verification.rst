@@ -263,7 +263,7 @@ the channelizer's lists only) gave the following.
 31 or 32 cycles, and none with 30. Every one of those drops happens with all
 four slots held at the admission cycle, so the design follows the slot rule of
 the specification, and the 32 cycles stated beside it cannot be met under that
-rule. A sweep of five further seeds of every other test (90 runs, not in the
+rule. A sweep of five further seeds of every other test (100 runs, not in the
 lists) passed in the simulator.
 
 Not covered
