@@ -45,8 +45,8 @@ Testbench
    * - upset taps
      - ``elb_chan_upset.svh``, ``tb_elb_chan.sv``
      - a tap bound into every ``elb_tmr_reg_mon`` and every RAM macro, each
-       registering its own path, and taps on the two datapath registers that
-       the design notes name for upset tests
+       registering its own path, and taps on the three datapath registers
+       that the design notes name for upset tests
    * - tests
      - ``elb_chan_tests.svh``
      - the tests below, selected by ``+TEST=``
@@ -86,7 +86,8 @@ expected ``DROPSn`` count and set the expected ``OVERFLOWn`` alarm.
 The monitor also checks the ports themselves. ``s_axis_tready``, both
 ``tvalid`` and ``apb_pready`` must be low while ``rst_n`` is low and at the
 first two edges after it rises, and ``s_axis_tready`` high from then on. The
-``status`` port must show, one edge later, the word of every ``STATUS`` read.
+``status`` port must show, one edge later, the word of every ``STATUS`` read,
+and ``alarm_irq`` the OR of every ``ALARM`` read under the mask in force.
 The reset is asserted with a falling edge 1 ns into every run. From a random
 initial state a reset net that starts low never falls, so the first edge of a
 run is not checked.
