@@ -45,8 +45,8 @@ Testbench
    * - upset taps
      - ``elb_chan_upset.svh``, ``tb_elb_chan.sv``
      - a tap bound into every ``elb_tmr_reg_mon`` and every RAM macro, each
-       registering its own path, and taps on the two datapath registers that
-       the design notes name for upset tests
+       registering its own path, and taps on the three datapath registers
+       that the design notes name for upset tests
    * - tests
      - ``elb_chan_tests.svh``
      - the tests below, selected by ``+TEST=``
@@ -86,7 +86,8 @@ expected ``DROPSn`` count and set the expected ``OVERFLOWn`` alarm.
 The monitor also checks the ports themselves. ``s_axis_tready``, both
 ``tvalid`` and ``apb_pready`` must be low while ``rst_n`` is low and at the
 first two edges after it rises, and ``s_axis_tready`` high from then on. The
-``status`` port must show, one edge later, the word of every ``STATUS`` read.
+``status`` port must show, one edge later, the word of every ``STATUS`` read,
+and ``alarm_irq`` the OR of every ``ALARM`` read under the mask in force.
 The reset is asserted with a falling edge 1 ns into every run. From a random
 initial state a reset net that starts low never falls, so the first edge of a
 run is not checked.
@@ -107,9 +108,9 @@ Upsets
 
 A tap bound into every ``elb_tmr_reg_mon`` flips one bit of one copy just after
 a clock edge and releases it at the falling edge, so the next edge sees one
-disagreeing copy once. ``chan_upset_tmr`` does this once for every
-triplicated register of the block, in random order with random bits and
-copies, under traffic. Every output beat must still match the model, and
+disagreeing copy once. ``chan_upset_tmr`` does this three times for every
+triplicated register of the block, once per copy, in random order with random
+bits, under traffic. Every output beat must still match the model, and
 ``UPSETS`` must read exactly the number of flips. A tap bound into each of the
 16 RAM macros flips one bit of one word, and ``chan_upset_data`` flips bits of
 the three datapath registers that the design notes name: the filter's history
@@ -217,7 +218,8 @@ then reads ``ALIGN_ERRORS``, ``BREAKS``, ``DROPS0``, ``DROPS1``,
        strobes
    * - ``chan_upset_tmr``
      - upset
-     - one flip in one copy of every triplicated register under traffic
+     - 390 flips (three passes over the 130 triplicated registers, one copy
+       each time) under traffic
    * - ``chan_upset_ram``
      - upset
      - 48 flips in corner-turn RAM words under random ``tready``
@@ -262,7 +264,7 @@ the channelizer's lists only) gave the following.
 31 or 32 cycles, and none with 30. Every one of those drops happens with all
 four slots held at the admission cycle, so the design follows the slot rule of
 the specification, and the 32 cycles stated beside it cannot be met under that
-rule. A sweep of five further seeds of every other test (90 runs, not in the
+rule. A sweep of five further seeds of every other test (100 runs, not in the
 lists) passed in the simulator.
 
 Not covered
