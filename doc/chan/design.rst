@@ -688,9 +688,14 @@ inner pipeline. The read side moves on to the next full slot as soon as it has
 read the last channel of the current one, so back-to-back groups leave without
 a gap.
 
-The read side starts a slot at its lowest enabled channel and, after each
-read, finds the next enabled channel above the one just read. Both are
-priority encoders over the slot's 16 mask bits, inside one cycle. A read is
+The read side keeps the channels of its slot that are still to be read
+(``pending`` in ``u_read``). It reads the lowest pending channel, and the beat
+is the last of the group when no other channel is pending. When the last
+channel of a slot is read, ``pending`` is loaded with the mask that the next
+slot latched at admission, and when the slot that the read side waits on is
+admitted, with the admitted mask. The choice of the channel thus starts from
+flops. An earlier form took the slot's mask through a multiplexer into two
+priority encoders and missed the clock by 0.57 ns in the whole block. A read is
 issued only while the output buffer has room for it (see below). The tag of
 the read (slot, local channel, first, last) follows the RAM's one cycle of
 latency in a triplicated register, ``u_beat_r1``.
@@ -790,7 +795,7 @@ flops are ``value_q``). Paths are from ``elb_chan``.
    * - ``gen_port[n].u_corner.u_write``
      - write pointer and frame being written
    * - ``gen_port[n].u_corner.u_read``
-     - read pointer and next channel
+     - read pointer, pending channels and first-beat flag
    * - ``gen_port[n].u_corner.u_beat_r1``
      - tag of the read in flight
    * - ``gen_port[n].u_out.gen_entry[e].u_tag``
@@ -839,7 +844,7 @@ RAM model keeps bit 0 of each word. Three runs are part of ``make formal``:
        releases only of draining slots, no beat into a full buffer, AXI4-Stream
        payload held while ``tvalid`` waits, and every group's channels exactly
        the enabled ones in increasing order with ``tuser`` and ``tlast`` in
-       place (12 minutes)
+       place (6 to 16 minutes)
    * - ``chan_corner_data``
      - abc bmc3, depth 28
      - a sample bit picked by the solver (one frame and channel for the run)
@@ -861,14 +866,14 @@ synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
 
-The last run took the whole top to 464,610 cells, 54,716 of them flops, and
-the 16 RAM macros, in 7.38 mm2. The 121 triplicated registers survive as 363
+The last run took the whole top to 487,158 cells, 58,119 of them flops, and
+the 16 RAM macros, in 7.73 mm2. The 130 triplicated registers survive as 390
 copies of equal width. The timing report of synthesis (ideal clocks, wires by
 fan-out, before repair) had negative setup slack at the slow corner only in
-the FFT, the post stage and the filter bank, down to -2.00 ns, while its
-layout estimate met the clock with 0.60 ns to spare. The back end's tightest
-path ran from ``apb_paddr`` through the write check to a counter with 0.10 ns
-left, and the counters now clear from the plain address decode. The fast
-corner met setup with 2.80 ns. Hold with ideal clocks and no wires was short
-by 0.36 ns (slow) and 0.13 ns (fast) at the RAM inputs, which the layout's
-hold repair is expected to fix. No layout of the channelizer has been run yet.
+the FFT and the post stage, down to -1.72 ns, while its layout estimate met
+the clock with 0.72 ns to spare. No endpoint of the corner turns, the output
+buffers, the registers or the ports came within 0.3 ns of the clock. The fast
+corner met setup with 2.76 ns. Hold with ideal clocks and no wires was short by
+0.30 ns (slow, at a RAM data input) and 0.10 ns (fast, at ``status[0]``),
+which the layout's hold repair is expected to fix. No layout of the
+channelizer has been run yet.
