@@ -49,9 +49,14 @@ CLAMP_LOW = np.array([-32768] * 4 + [985662] * 4 + [-20971] * 4, dtype=np.int64)
 CLAMP_HIGH = np.array([32768] * 4 + [1111490] * 4 + [20971] * 4, dtype=np.int64)
 IDENTITY = np.array([0] * 4 + [GAIN_ONE] * 4 + [0] * 4, dtype=np.int64)
 
-# g_0 and s_0 move only by centring
+# g_0 moves only by centring; s_0 takes its own skew decision unless pin_s0() restores the rule of
+# the second design, where it moved only by centring
 DECISION = np.ones(COEFS, dtype=bool)
-DECISION[[4, 8]] = False
+DECISION[4] = False
+
+
+def pin_s0():
+    DECISION[8] = False
 
 # Datapath stages from the port to the estimator, and the gate after reset (eight clean short
 # windows of 64 beats, the first starting on the third edge, evaluated three edges later)
@@ -87,7 +92,7 @@ class LoopConfig:
 
     def __init__(self, acq=(12, 12, 13), track=(20, 20, 20), dwell=(16, 256, 512), n_lock=16,
                  bound=4, alternation=16, runaway=8, change_length=1024, change_bound=176,
-                 deadband=(2048, 2048)):
+                 deadband=(2048, 2048), alpha=()):
         self.acq = np.array(acq, dtype=np.int64)
         self.track = np.array(track, dtype=np.int64)
         self.dwell = np.array(dwell, dtype=np.int64)
@@ -98,6 +103,8 @@ class LoopConfig:
         self.change_length = change_length
         self.change_bound = change_bound
         self.deadband = np.array(deadband, dtype=np.int64)
+        self.alpha_terms = tuple(alpha)
+        self.alpha = float(sum(sign * 2.0 ** -shift for sign, shift in self.alpha_terms))
         self.check()
 
     def check(self):
@@ -112,6 +119,8 @@ class LoopConfig:
             problems.append("alternation count must lie in 2..255")
         if not 16 <= self.change_length <= 4095 or not 1 <= self.change_bound < self.change_length:
             problems.append("C must lie in 16..4095 and E in 1..C-1")
+        if len(self.alpha_terms) > 3 or any(shift < 0 or shift > 7 for _, shift in self.alpha_terms):
+            problems.append("alpha takes at most three signed powers of two 2^0..2^-7")
         if ((self.deadband < 0) | (self.deadband > 65535)).any():
             problems.append("dead bands must lie in 0..65535")
         if problems:
@@ -137,8 +146,25 @@ class LoopConfig:
                   f"D {'/'.join(map(str, self.dwell))}, N_lock {self.n_lock}, B {self.bound}, "
                   f"alternation {self.alternation}, C {self.change_length}, "
                   f"E {self.change_bound}, dead band {'/'.join(map(str, self.deadband))}, "
-                  f"RUNAWAY_CFG {self.runaway}")
+                  f"RUNAWAY_CFG {self.runaway}, alpha {alpha_text(self.alpha_terms)} "
+                  f"= {self.alpha:.6g}")
         return words + "\n  " + fields
+
+
+def alpha_text(terms):
+    if not terms:
+        return "0"
+    return " ".join(f"{'+' if sign > 0 else '-'}2^-{shift}" for sign, shift in terms)
+
+
+def parse_alpha(text):
+    """Alpha as up to three signed powers of two, for example '+1-3+5' for 2^-1 - 2^-3 + 2^-5."""
+    if text in ("0", ""):
+        return ()
+    terms = re.findall(r"([+-])(\d+)", text)
+    if "".join(sign + shift for sign, shift in terms) != text or len(terms) > 3:
+        raise argparse.ArgumentTypeError("alpha as up to three terms like +1-3+5 (2^-1 - 2^-3 + 2^-5)")
+    return tuple((1 if sign == "+" else -1, int(shift)) for sign, shift in terms)
 
 
 class Converter:
@@ -153,7 +179,7 @@ class Converter:
     """
 
     def __init__(self, seeds, tones=16, peak_dbfs=-6.0, noise_rms=0.5, gain=0.03, offset=48.0,
-                 skew=0.01, corner=True, coherent=False):
+                 skew=0.01, corner=True, coherent=False, band=(0.05, 0.45)):
         self.seeds = len(seeds)
         self.noise_rms = noise_rms
         self.rng = np.random.default_rng(seeds[0] * 7919 + 17)
@@ -166,7 +192,7 @@ class Converter:
         self.skew = np.zeros((self.seeds, SUBADCS))
         for row, seed in enumerate(seeds):
             rng = np.random.default_rng(seed)
-            self.tone_bins[row] = pick_tones(rng, tones)
+            self.tone_bins[row] = pick_tones(rng, tones, band)
             self.phases[row] = rng.uniform(0.0, 2.0 * np.pi, tones)
             if corner:
                 self.gain[row] = gain * mixed_signs(rng)
@@ -231,10 +257,10 @@ def mixed_signs(rng):
             return signs
 
 
-def pick_tones(rng, tones):
+def pick_tones(rng, tones, band=(0.05, 0.45)):
     """Tones on distinct bins in 0.05..0.45 fs whose images land on no tone and no offset bin."""
-    low = int(np.ceil(0.05 * RECORD))
-    high = int(np.floor(0.45 * RECORD))
+    low = int(np.ceil(band[0] * RECORD))
+    high = int(np.floor(band[1] * RECORD))
     quarter = RECORD // SUBADCS
     chosen = []
     orbits = set()
@@ -280,49 +306,70 @@ class Datapath:
 
 
 def window_sums(y, beat_over):
-    """Window sums from the 4,096 samples of one window and the next sample.
+    """Window sums from lane 15 of the beat before the window, its 4,096 samples and lane 0 of
+    the beat after it.
 
     beat_over flags the over-range beats from the one before the window to the
-    one after it.
+    one after it. Skew comes back as two sums per sub-converter: the gap sum
+    sum(|y_k - y_(k-1)| - |y_(k+1) - y_k|) and the level sum
+    sum(|y_(k+1)| - |y_(k-1)|) that the leak cancellation weights by alpha.
     """
     seeds = y.shape[0]
-    gap = np.abs(np.diff(y[:, :WINDOW_BEATS * LANES + 1], axis=1))
+    span = WINDOW_BEATS * LANES
+    samples = y[:, 1:span + 1]
+    gap = np.abs(np.diff(y, axis=1))
+    magnitude_all = np.abs(y)
+    shape = (seeds, WINDOW_BEATS, GROUPS, SUBADCS)
+    gap_terms = (gap[:, 0:span] - gap[:, 1:span + 1]).reshape(shape)
+    level_terms = (magnitude_all[:, 2:span + 2] - magnitude_all[:, 0:span]).reshape(shape)
+
+    # The beats on either side of the window are settling and never count, so the boundary
+    # terms of s_0 in the first beat and of s_3 in the last beat are dropped whole
+    gap_terms[:, 0, 0, 0] = 0
+    gap_terms[:, -1, GROUPS - 1, SUBADCS - 1] = 0
+    level_terms[:, 0, 0, 0] = 0
+    level_terms[:, -1, GROUPS - 1, SUBADCS - 1] = 0
+
     if not beat_over.any():
         # Every beat counts, so the sums reduce per sub-converter column
-        samples = y[:, :WINDOW_BEATS * LANES].reshape(seeds, -1, SUBADCS)
-        offset_sum = np.sign(samples).sum(axis=1)
-        magnitude = np.abs(samples)
+        columns = samples.reshape(seeds, -1, SUBADCS)
+        offset_sum = np.sign(columns).sum(axis=1)
+        magnitude = np.abs(columns)
         gain_sum = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=1)
-        column = gap.reshape(seeds, -1, SUBADCS).sum(axis=1)
-        skew_sum = column[:, 0:3] - column[:, 1:4]
+        skew_sum = gap_terms.sum(axis=(1, 2))
+        level_sum = level_terms.sum(axis=(1, 2))
     else:
-        offset_sum, gain_sum, skew_sum = gated_sums(y, gap, beat_over)
+        offset_sum, gain_sum, skew_sum, level_sum = gated_sums(samples, gap_terms, level_terms,
+                                                               beat_over)
     limit = 1 << (SKEW_SUM_BITS - 1)
-    if (skew_sum >= limit).any() or (skew_sum < -limit).any():
+    if (np.abs(skew_sum) >= limit).any() or (np.abs(level_sum) >= limit).any():
         raise SystemExit("loop_model: skew window sum outside its 28 bits")
-    return offset_sum, gain_sum, skew_sum
+    return offset_sum, gain_sum, skew_sum, level_sum
 
 
-def gated_sums(y, gap, beat_over):
-    seeds = y.shape[0]
+def gated_sums(samples, gap_terms, level_terms, beat_over):
+    seeds = samples.shape[0]
     counted = ~beat_over[:, 1:-1]
     skew_counted = counted & ~beat_over[:, :-2] & ~beat_over[:, 2:]
-    samples = y[:, :WINDOW_BEATS * LANES].reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
+    samples = samples.reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
 
     offset = np.sign(samples).sum(axis=2)
     magnitude = np.abs(samples)
     gain = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=2)
 
-    # The boundary term of sub-converter 3 in group 3 reaches into the next beat
-    gap = gap.reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
-    terms = gap[..., 0:3] - gap[..., 1:4]
-    terms[:, :, GROUPS - 1, 2] *= ~beat_over[:, 2:]
-    skew = terms.sum(axis=2)
+    # A boundary term is dropped whole when the beat across the boundary is not counted
+    edge = np.zeros((seeds, 1), dtype=bool)
+    previous_counted = np.concatenate([edge, skew_counted[:, :-1]], axis=1)
+    next_counted = np.concatenate([skew_counted[:, 1:], edge], axis=1)
+    for terms in (gap_terms, level_terms):
+        terms[:, :, 0, 0] *= previous_counted
+        terms[:, :, GROUPS - 1, SUBADCS - 1] *= next_counted
 
     offset_sum = (offset * counted[..., None]).sum(axis=1)
     gain_sum = (gain * counted[..., None]).sum(axis=1)
-    skew_sum = (skew * skew_counted[..., None]).sum(axis=1)
-    return offset_sum, gain_sum, skew_sum
+    skew_sum = (gap_terms.sum(axis=2) * skew_counted[..., None]).sum(axis=1)
+    level_sum = (level_terms.sum(axis=2) * skew_counted[..., None]).sum(axis=1)
+    return offset_sum, gain_sum, skew_sum, level_sum
 
 
 class Estimator:
@@ -353,7 +400,7 @@ class Estimator:
     def exponent(self):
         return np.maximum(self.acq, np.minimum(self.acq + self.gear, self.track))
 
-    def step(self, offset_sum, gain_sum, skew_sum, running):
+    def step(self, offset_sum, gain_sum, skew_sum, level_sum, running):
         """One step sequence on the sums of the windows that closed."""
         cfg = self.cfg
         exponent = self.exponent()
@@ -361,7 +408,7 @@ class Estimator:
         direction = np.zeros_like(self.coef)
         direction[:, 0:4] = np.sign(offset_sum)
         direction[:, 5:8] = np.sign(gain_sum)
-        direction[:, 9:12] = -np.sign(skew_sum)
+        direction[:, 8:12] = -np.sign(skew_sum + cfg.alpha * level_sum)
         direction[:, ~(self.active & DECISION)] = 0
         direction[~running] = 0
         moving = direction != 0
@@ -369,7 +416,8 @@ class Estimator:
         # Centring inputs, registered with the close
         deviation = {GAIN: (self.coef[:, 4:8] - GAIN_ONE).sum(axis=1),
                      SKEW: self.coef[:, 8:12].sum(axis=1)}
-        coarsest = {GAIN: exponent[:, 5:8].min(axis=1), SKEW: exponent[:, 9:12].min(axis=1)}
+        coarsest = {kind: np.where(DECISION[base:base + SUBADCS], exponent[:, base:base + SUBADCS],
+                                   255).min(axis=1) for kind, base in ((GAIN, 4), (SKEW, 8))}
 
         # Decision step, clamp and runaway
         stepped = np.clip(self.coef + direction * (1 << (20 - exponent)), CLAMP_LOW, CLAMP_HIGH)
@@ -468,7 +516,7 @@ class Simulation:
     """One variant on every seed, advanced window by window; copied to branch off a step change."""
 
     def __init__(self, variant, seeds, config, tones=16, noise=0.5, mismatch=None,
-                 coherent=False):
+                 coherent=False, band=(0.05, 0.45), peak_dbfs=-6.0, zero_gain=False):
         mismatch = dict(mismatch or {})
         if variant == "go":
             mismatch["skew"] = 0.0
@@ -476,7 +524,9 @@ class Simulation:
         self.seeds = list(seeds)
         self.config = config
         self.converter = Converter(seeds, tones=tones, noise_rms=noise, coherent=coherent,
-                                   **mismatch)
+                                   band=band, peak_dbfs=peak_dbfs, **mismatch)
+        # Gain errors forced to zero once the gain loop has locked, to measure their leak into skew
+        self.zero_gain = zero_gain
         self.datapath = Datapath(variant)
         self.estimator = Estimator(len(seeds), config, variant)
         self.settle_fixed = DATAPATH_STAGES[variant] + 4
@@ -517,12 +567,16 @@ class Simulation:
             code, over = self.converter.samples(self.position - pad, WINDOW_BEATS + 2 * pad)
             self.over_range += int(over[running].sum())
             beat_over = over.reshape(len(self.seeds), -1, LANES).any(axis=2)
-            y = self.datapath.correct(code, estimator.coef, pad * LANES, WINDOW_BEATS * LANES + 1)
+            y = self.datapath.correct(code, estimator.coef, pad * LANES - 1,
+                                      WINDOW_BEATS * LANES + 2)
             sums = window_sums(y, beat_over)
             events = estimator.step(*sums, running)
             self.windows += 1
             close = (self.position + WINDOW_BEATS) * LANES
             self.record(events, running, close)
+            if self.zero_gain:
+                forced = running & (self.first_lock[:, GAIN] >= 0)
+                estimator.coef[forced, 4:8] = np.rint(self.ideal[forced, 4:8]).astype(np.int64)
             settle = estimator.slots + events["snapshots"] + self.settle_fixed
             self.position = np.where(running, self.position + WINDOW_BEATS + settle, self.position)
 
@@ -580,36 +634,115 @@ class Simulation:
 
     def spurs(self):
         converter = copy.deepcopy(self.converter)
-        return frozen_spurs(converter, self.datapath, self.estimator.coef, self.position)
+        figures, _ = frozen_spurs(converter, self.datapath, self.estimator.coef, self.position,
+                                  records=1)
+        return figures[:, :2]
 
 
-def frozen_spurs(converter, datapath, coef, position):
-    """Spurs of 1,024 beats corrected with the final coefficients held."""
+AVERAGED_RECORDS = 16
+
+
+def frozen_spurs(converter, datapath, coef, position, records=AVERAGED_RECORDS):
+    """Spurs of consecutive 1,024-beat records corrected with the coefficients held.
+
+    Returns per seed the image and offset spurs of the first record alone and of the
+    coherent average of all records, and the ratio of the mean gap to twice the mean
+    level of the first record (the alpha that cancels the gain leak on this signal).
+    """
     beats = FFT_POINTS // LANES
     converter.set_frequencies(converter.tone_bins / RECORD)
-    code, _ = converter.samples(position - 1, beats + 2)
-    y = datapath.correct(code, coef, LANES, beats * LANES)
-    figures = []
-    for row in range(y.shape[0]):
-        result = spur.measure(y[row] / 16.0, [int(b) for b in converter.tone_bins[row]])
-        if result["image"] is None:
+    total = None
+    first = None
+    for record in range(records):
+        code, _ = converter.samples(position - 1 + record * beats, beats + 2)
+        y = datapath.correct(code, coef, LANES, beats * LANES).astype(np.float64)
+        if first is None:
+            first = y.copy()
+            total = y
+        else:
+            total += y
+    average = total / records
+    figures = np.zeros((first.shape[0], 4))
+    ratio = np.zeros(first.shape[0])
+    for row in range(first.shape[0]):
+        tones = [int(b) for b in converter.tone_bins[row]]
+        single = spur.measure(first[row] / 16.0, tones)
+        averaged = spur.measure(average[row] / 16.0, tones)
+        if single["image"] is None or averaged["image"] is None:
             raise SystemExit("loop_model: no image bin could be measured")
-        figures.append((result["image"][0], result["offset"][0]))
-    return np.array(figures)
+        figures[row] = (single["image"][0], single["offset"][0], averaged["image"][0],
+                        averaged["offset"][0])
+        ratio[row] = np.abs(np.diff(first[row])).mean() / (2.0 * np.abs(first[row]).mean())
+    return figures, ratio
+
+
+# Modes of the four-coefficient set: the slow mode of the second design (s_1..s_3 against s_0),
+# the fs/4 image mode, and the pair of half-rate modes
+MODES = {
+    "slow": np.array([-3.0, 1.0, 1.0, 1.0]) / math.sqrt(12.0),
+    "fs/4": np.array([1.0, -1.0, 1.0, -1.0]) / 2.0,
+    "pair": (np.array([1.0, 0.0, -1.0, 0.0]) / math.sqrt(2.0),
+             np.array([0.0, 1.0, 0.0, -1.0]) / math.sqrt(2.0)),
+}
+
+
+def mode_errors(error, base):
+    """RMS over seeds of the set's error in each mode."""
+    part = error[:, base:base + SUBADCS]
+    result = {}
+    for name, vectors in MODES.items():
+        vectors = vectors if isinstance(vectors, tuple) else (vectors,)
+        square = sum((part @ v) ** 2 for v in vectors)
+        result[name] = float(np.sqrt(np.mean(square)))
+    return result
+
+
+def checkpoint(sim):
+    """Per-seed figures with the loops held at the current sample."""
+    figures, ratio = frozen_spurs(copy.deepcopy(sim.converter), sim.datapath,
+                                  sim.estimator.coef, sim.position)
+    return {
+        "samples": int(sim.sample().min()),
+        "error": differential_error(sim.estimator.coef, sim.ideal),
+        "exponent": sim.estimator.exponent(),
+        "locked": sim.estimator.locked.copy(),
+        "figures": figures,
+        "ratio": ratio,
+    }
+
+
+def advance_marks(sim, until, checkpoints, result):
+    """Advances to until, taking the mode errors at every power of two of samples from 2^20
+    and the held figures at every checkpoint on the way."""
+    reached = int(sim.sample().min())
+    powers = {1 << n for n in range(20, 40)}
+    marks = sorted(m for m in (powers | set(checkpoints)) if reached < m <= until)
+    for mark in marks + [until]:
+        sim.advance(mark)
+        if mark in powers and not any(row[0] == mark for row in result["modes"]):
+            error = differential_error(sim.estimator.coef, sim.ideal)
+            result["modes"].append((mark, mode_errors(error, 4), mode_errors(error, 8),
+                                    sim.estimator.exponent().copy()))
+        if mark in checkpoints and not any(c["mark"] == mark for c in result["checkpoints"]):
+            point = checkpoint(sim)
+            point["mark"] = mark
+            result["checkpoints"].append(point)
 
 
 def run(variant, seeds, config, samples, step_at=0, step_sub=2, step_gain=0.005,
-        step_skew=0.003, spurs=True, **converter_args):
+        step_skew=0.003, spurs=True, checkpoints=(), **converter_args):
     """Loops to the sample count; with step_at, a copy takes a step change at that sample.
 
     The copy runs only until every seed is back within twice the settled residual, in
     chunks, or to the end of the run.
     """
     sim = Simulation(variant, seeds, config, **converter_args)
-    result = {"sim": sim, "samples": samples, "step_at": step_at, "step_sub": step_sub}
+    result = {"sim": sim, "samples": samples, "step_at": step_at, "step_sub": step_sub,
+              "checkpoints": [], "modes": []}
+    checkpoints = set(checkpoints)
     if step_at:
         sim.trace_from = step_at - step_at // 4
-        sim.advance(step_at)
+        advance_marks(sim, step_at, checkpoints, result)
         sim.trace_from = None
         sim.quiet_from = step_at
         branch = copy.deepcopy(sim)
@@ -635,9 +768,10 @@ def run(variant, seeds, config, samples, step_at=0, step_sub=2, step_gain=0.005,
         del branch
     else:
         sim.quiet_from = samples // 2
-    sim.advance(samples)
+    advance_marks(sim, samples, checkpoints, result)
     if spurs:
-        result["spurs"] = sim.spurs()
+        last = [c for c in result["checkpoints"] if c["mark"] == samples]
+        result["spurs"] = last[0]["figures"][:, :2] if last else sim.spurs()
     return result
 
 
@@ -771,6 +905,75 @@ def print_report(result, out=sys.stdout):
     return 1 if miss else 0
 
 
+def power_text(samples):
+    exponent = math.log2(samples)
+    return f"2^{exponent:.0f}" if exponent == int(exponent) else str(samples)
+
+
+def print_checkpoints(result, out=sys.stdout):
+    """Per-seed figures at every checkpoint, the held spurs single-record and averaged."""
+    sim = result["sim"]
+
+    def line(text=""):
+        print(text, file=out)
+
+    coefficient_names = ([f"o{k}" for k in range(SUBADCS)] + [f"g{k}" for k in range(SUBADCS)]
+                         + [f"s{k}" for k in range(SUBADCS)])
+    shown = [c for c in range(COEFS) if COEF_TYPE[c] < sim.types]
+    for point in result["checkpoints"]:
+        figures = point["figures"]
+        line(f"  held after {power_text(point['mark'])} samples: spurs in dBc on one record and "
+             f"averaged over {AVERAGED_RECORDS} coherent records, error per coefficient "
+             f"(LSB, ppm, ppm Ts; gain and skew sets without common mode), exponent in use")
+        line("  " + f"{'seed':>5s} {'img1':>6s} {'off1':>6s} {'img16':>6s} {'off16':>6s} "
+             f"{'ratio':>6s} " + "".join(f"{coefficient_names[c]:>7s}" for c in shown)
+             + "  exponents o/g/s")
+        for row, seed in enumerate(sim.seeds):
+            error = point["error"][row]
+            exponents = "/".join(
+                ",".join(str(int(point["exponent"][row, c]))
+                         for c in range(kind * SUBADCS, (kind + 1) * SUBADCS) if DECISION[c])
+                for kind in range(sim.types))
+            line("  " + f"{seed:>5d} " + " ".join(f"{v:>6.1f}" for v in figures[row])
+                 + f" {point['ratio'][row]:>6.3f} "
+                 + "".join(f" {error[c]:>6.2f}" if COEF_TYPE[c] == OFFSET else f" {error[c]:>6.0f}"
+                           for c in shown) + "  " + exponents)
+        names = ("image, one record", "offset, one record", f"image, {AVERAGED_RECORDS} records",
+                 f"offset, {AVERAGED_RECORDS} records")
+        summary = ", ".join(f"{name} {figures[:, i].max():.1f}/{np.median(figures[:, i]):.1f}"
+                            for i, name in enumerate(names))
+        line(f"  worst/median after {power_text(point['mark'])}: {summary}")
+        for kind in range(1, sim.types):
+            mask = DECISION & (COEF_TYPE == kind)
+            values = np.abs(point["error"][:, mask])
+            line(f"  {TYPE_NAMES[kind]} error rms {np.sqrt(np.mean(values ** 2)):.0f}, "
+                 f"worst {values.max():.0f} {UNIT_NAMES[kind]}")
+
+    if result["modes"]:
+        line("  rms over seeds of the set's error per mode (slow: s_1..s_3 against s_0; "
+             "fs/4: alternate signs; pair: the two half-rate modes), lowest exponent in use")
+        kinds = [(GAIN, 1)] + ([(SKEW, 2)] if sim.types == 3 else [])
+        line("  " + f"{'samples':>8s}" + "".join(
+            f"{TYPE_NAMES[kind] + ' ' + name:>13s}" for kind, _ in kinds for name in MODES)
+             + "  exponent g/s")
+        for mark, gain_modes, skew_modes, exponent in result["modes"]:
+            sets = [gain_modes, skew_modes][:len(kinds)]
+            lowest = "/".join(str(int(exponent[:, np.nonzero(DECISION & (COEF_TYPE == kind))[0]]
+                                     .min())) for kind, _ in kinds)
+            line("  " + f"{power_text(mark):>8s}" + "".join(
+                f"{modes[name]:>13.0f}" for modes in sets for name in MODES) + "  " + lowest)
+
+
+def floor_figures(variant, seeds, tones, noise, band, peak_dbfs):
+    """Spurs of the unmismatched converter through the identity correction."""
+    converter = Converter(seeds, tones=tones, noise_rms=noise, gain=0.0, offset=0.0, skew=0.0,
+                          band=band, peak_dbfs=peak_dbfs)
+    coef = np.tile(IDENTITY, (len(seeds), 1))
+    figures, _ = frozen_spurs(converter, Datapath(variant), coef,
+                              np.full(len(seeds), 1 << 20, dtype=np.int64))
+    return figures
+
+
 def parse_triple(low, high):
     def parse(text):
         values = tuple(int(word) for word in text.split("/"))
@@ -825,13 +1028,46 @@ def main():
     parser.add_argument("--uniform", action="store_true",
                         help="mismatch drawn uniformly inside the corners instead of at them")
     parser.add_argument("--spur-limit", type=float, default=-66.0)
+    parser.add_argument("--alpha", type=parse_alpha, default=defaults.alpha_terms,
+                        help="gain leak cancellation, up to three signed powers of two as "
+                             "+1+2-4 (2^-1 + 2^-2 - 2^-4); 0 for none")
+    parser.add_argument("--pin-s0", action="store_true",
+                        help="s_0 takes no skew decision and moves by centring only")
+    parser.add_argument("--zero-gain", action="store_true",
+                        help="force the gain errors to zero once the gain loop has locked")
+    parser.add_argument("--coherent", action="store_true",
+                        help="tones on bins of the record while the loops run")
+    parser.add_argument("--band", type=float, nargs=2, default=(0.05, 0.45),
+                        help="band of the tones, fractions of fs")
+    parser.add_argument("--peak", type=float, default=-6.0, help="composite peak, dBFS")
+    parser.add_argument("--checkpoints", type=parse_count, nargs="*", default=[],
+                        help="sample counts at which the held figures are taken per seed")
+    parser.add_argument("--floor", action="store_true",
+                        help="only the spurs of the unmismatched converter at identity")
     args = parser.parse_args()
 
     config = LoopConfig(args.acq, args.track, args.dwell, args.n_lock, args.bound,
                         args.alternation, args.runaway, args.change_length, args.change_bound,
-                        args.deadband)
-    print(f"loop_model: {config.describe()}")
+                        args.deadband, args.alpha)
     seeds = list(range(args.first_seed, args.first_seed + args.seeds))
+    band = tuple(args.band)
+    if args.floor:
+        for variant in ("gos", "go") if args.variant == "both" else (args.variant,):
+            figures = floor_figures(variant, seeds, args.tones, args.noise, band, args.peak)
+            print(f"floor {variant.upper()}, no mismatch, identity coefficients, {args.tones} "
+                  f"tones, {args.noise} LSB noise: worst/median dBc")
+            names = ("image, one record", "offset, one record",
+                     f"image, {AVERAGED_RECORDS} records", f"offset, {AVERAGED_RECORDS} records")
+            for i, name in enumerate(names):
+                print(f"  {name}: {figures[:, i].max():.1f}/{np.median(figures[:, i]):.1f}")
+        return 0
+    if args.pin_s0:
+        pin_s0()
+    print(f"loop_model: {config.describe()}")
+    print(f"  signal: {args.tones} tones in {band[0]}..{band[1]} fs at {args.peak} dBFS composite "
+          f"peak, {'on bins' if args.coherent else 'detuned'} while the loops run; "
+          f"s_0 {'pinned' if args.pin_s0 else 'deciding'}"
+          f"{'; gain errors forced to zero after lock' if args.zero_gain else ''}")
     variants = ("gos", "go") if args.variant == "both" else (args.variant,)
     mismatch = {"gain": args.gain, "offset": args.offset, "skew": args.skew,
                 "corner": not args.uniform}
@@ -840,11 +1076,14 @@ def main():
         start = time.time()
         result = run(variant, seeds, config, args.samples, step_at=args.step_at,
                      step_sub=args.step_sub, step_gain=args.step_gain, step_skew=args.step_skew,
-                     tones=args.tones, noise=args.noise, mismatch=mismatch)
+                     tones=args.tones, noise=args.noise, mismatch=mismatch,
+                     checkpoints=args.checkpoints, coherent=args.coherent, band=band,
+                     peak_dbfs=args.peak, zero_gain=args.zero_gain)
         result["limit"] = args.spur_limit
         if not args.step_at:
             print("  no step change run (--step-at 0)")
         status = max(status, print_report(result))
+        print_checkpoints(result)
         print(f"  {time.time() - start:.0f} s")
     return status
 
