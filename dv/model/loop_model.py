@@ -119,8 +119,8 @@ class LoopConfig:
             problems.append("alternation count must lie in 2..255")
         if not 16 <= self.change_length <= 4095 or not 1 <= self.change_bound < self.change_length:
             problems.append("C must lie in 16..4095 and E in 1..C-1")
-        if len(self.alpha_terms) > 3 or any(shift < 0 or shift > 7 for _, shift in self.alpha_terms):
-            problems.append("alpha takes at most three signed powers of two 2^0..2^-7")
+        if len(self.alpha_terms) > 3 or any(shift < 1 or shift > 12 for _, shift in self.alpha_terms):
+            problems.append("alpha takes at most three signed powers of two 2^-1..2^-12")
         if ((self.deadband < 0) | (self.deadband > 65535)).any():
             problems.append("dead bands must lie in 0..65535")
         if problems:
@@ -137,6 +137,8 @@ class LoopConfig:
             "DWELL_CFG": per_type(self.dwell, 10),
             "CHANGE_CFG": self.change_length | self.change_bound << 16,
             "CENTRE_CFG": per_type(self.deadband, 16),
+            "ALPHA_CFG": sum((shift | (0x40 if sign < 0 else 0) | 0x80) << (8 * t)
+                             for t, (sign, shift) in enumerate(self.alpha_terms)),
         }
 
     def describe(self):
@@ -305,14 +307,16 @@ class Datapath:
         return np.clip(v[:, first:first + count] + c, -32768, 32767)
 
 
-def window_sums(y, beat_over):
+def window_sums(y, beat_over, alpha_terms=()):
     """Window sums from lane 15 of the beat before the window, its 4,096 samples and lane 0 of
     the beat after it.
 
     beat_over flags the over-range beats from the one before the window to the
-    one after it. Skew comes back as two sums per sub-converter: the gap sum
-    sum(|y_k - y_(k-1)| - |y_(k+1) - y_k|) and the level sum
-    sum(|y_(k+1)| - |y_(k-1)|) that the leak cancellation weights by alpha.
+    one after it. The skew decision of a beat is the sum of its parts (s_1, s_2:
+    groups 0..3; s_0: inner groups 1..3 and boundary group 0; s_3: inner groups
+    0..2 and boundary group 3), each its gap sum plus its alpha value
+    sum_t sign_t ((P >> e_t) - (N >> e_t)), with P and N the part's sums of
+    |y_(k+1)| and |y_(k-1)|.
     """
     seeds = y.shape[0]
     span = WINDOW_BEATS * LANES
@@ -321,55 +325,62 @@ def window_sums(y, beat_over):
     magnitude_all = np.abs(y)
     shape = (seeds, WINDOW_BEATS, GROUPS, SUBADCS)
     gap_terms = (gap[:, 0:span] - gap[:, 1:span + 1]).reshape(shape)
-    level_terms = (magnitude_all[:, 2:span + 2] - magnitude_all[:, 0:span]).reshape(shape)
+    right = magnitude_all[:, 2:span + 2].reshape(shape)
+    left = magnitude_all[:, 0:span].reshape(shape)
 
-    # The beats on either side of the window are settling and never count, so the boundary
-    # terms of s_0 in the first beat and of s_3 in the last beat are dropped whole
-    gap_terms[:, 0, 0, 0] = 0
-    gap_terms[:, -1, GROUPS - 1, SUBADCS - 1] = 0
-    level_terms[:, 0, 0, 0] = 0
-    level_terms[:, -1, GROUPS - 1, SUBADCS - 1] = 0
+    # Parts per beat: the whole beat for s_1 and s_2, inner and boundary parts for s_0 and s_3
+    inner = gap_terms.sum(axis=2)
+    boundary = np.zeros((seeds, WINDOW_BEATS, 2), dtype=np.int64)
+    boundary[..., 0] = gap_terms[:, :, 0, 0]
+    boundary[..., 1] = gap_terms[:, :, GROUPS - 1, SUBADCS - 1]
+    inner[..., 0] -= boundary[..., 0]
+    inner[..., SUBADCS - 1] -= boundary[..., 1]
+    if alpha_terms:
+        positive = right.sum(axis=2)
+        negative = left.sum(axis=2)
+        edge_positive = np.stack([right[:, :, 0, 0], right[:, :, GROUPS - 1, SUBADCS - 1]], axis=2)
+        edge_negative = np.stack([left[:, :, 0, 0], left[:, :, GROUPS - 1, SUBADCS - 1]], axis=2)
+        positive[..., 0] -= edge_positive[..., 0]
+        positive[..., SUBADCS - 1] -= edge_positive[..., 1]
+        negative[..., 0] -= edge_negative[..., 0]
+        negative[..., SUBADCS - 1] -= edge_negative[..., 1]
+        for sign, shift in alpha_terms:
+            inner += sign * ((positive >> shift) - (negative >> shift))
+            boundary += sign * ((edge_positive >> shift) - (edge_negative >> shift))
+
+    # A boundary part is dropped when the beat across the boundary is not clean: the beats on
+    # either side of the window are settling, and an over-range beat is never clean
+    edge = np.zeros((seeds, 1), dtype=bool)
+    clean = ~beat_over[:, 1:-1]
+    previous_clean = np.concatenate([edge, clean[:, :-1]], axis=1)
+    next_clean = np.concatenate([clean[:, 1:], edge], axis=1)
+    boundary[..., 0] *= previous_clean
+    boundary[..., 1] *= next_clean
+    skew = inner
+    skew[..., 0] += boundary[..., 0]
+    skew[..., SUBADCS - 1] += boundary[..., 1]
 
     if not beat_over.any():
-        # Every beat counts, so the sums reduce per sub-converter column
+        # Every beat counts, so the sign sums reduce per sub-converter column
         columns = samples.reshape(seeds, -1, SUBADCS)
         offset_sum = np.sign(columns).sum(axis=1)
         magnitude = np.abs(columns)
         gain_sum = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=1)
-        skew_sum = gap_terms.sum(axis=(1, 2))
-        level_sum = level_terms.sum(axis=(1, 2))
+        skew_sum = skew.sum(axis=1)
     else:
-        offset_sum, gain_sum, skew_sum, level_sum = gated_sums(samples, gap_terms, level_terms,
-                                                               beat_over)
+        counted = clean
+        skew_counted = counted & ~beat_over[:, :-2] & ~beat_over[:, 2:]
+        grouped = samples.reshape(shape)
+        offset = np.sign(grouped).sum(axis=2)
+        magnitude = np.abs(grouped)
+        gain = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=2)
+        offset_sum = (offset * counted[..., None]).sum(axis=1)
+        gain_sum = (gain * counted[..., None]).sum(axis=1)
+        skew_sum = (skew * skew_counted[..., None]).sum(axis=1)
     limit = 1 << (SKEW_SUM_BITS - 1)
-    if (np.abs(skew_sum) >= limit).any() or (np.abs(level_sum) >= limit).any():
+    if (np.abs(skew_sum) >= limit).any():
         raise SystemExit("loop_model: skew window sum outside its 28 bits")
-    return offset_sum, gain_sum, skew_sum, level_sum
-
-
-def gated_sums(samples, gap_terms, level_terms, beat_over):
-    seeds = samples.shape[0]
-    counted = ~beat_over[:, 1:-1]
-    skew_counted = counted & ~beat_over[:, :-2] & ~beat_over[:, 2:]
-    samples = samples.reshape(seeds, WINDOW_BEATS, GROUPS, SUBADCS)
-
-    offset = np.sign(samples).sum(axis=2)
-    magnitude = np.abs(samples)
-    gain = np.sign(magnitude[..., :1] - magnitude[..., 1:]).sum(axis=2)
-
-    # A boundary term is dropped whole when the beat across the boundary is not counted
-    edge = np.zeros((seeds, 1), dtype=bool)
-    previous_counted = np.concatenate([edge, skew_counted[:, :-1]], axis=1)
-    next_counted = np.concatenate([skew_counted[:, 1:], edge], axis=1)
-    for terms in (gap_terms, level_terms):
-        terms[:, :, 0, 0] *= previous_counted
-        terms[:, :, GROUPS - 1, SUBADCS - 1] *= next_counted
-
-    offset_sum = (offset * counted[..., None]).sum(axis=1)
-    gain_sum = (gain * counted[..., None]).sum(axis=1)
-    skew_sum = (gap_terms.sum(axis=2) * skew_counted[..., None]).sum(axis=1)
-    level_sum = (level_terms.sum(axis=2) * skew_counted[..., None]).sum(axis=1)
-    return offset_sum, gain_sum, skew_sum, level_sum
+    return offset_sum, gain_sum, skew_sum
 
 
 class Estimator:
@@ -400,7 +411,7 @@ class Estimator:
     def exponent(self):
         return np.maximum(self.acq, np.minimum(self.acq + self.gear, self.track))
 
-    def step(self, offset_sum, gain_sum, skew_sum, level_sum, running):
+    def step(self, offset_sum, gain_sum, skew_sum, running):
         """One step sequence on the sums of the windows that closed."""
         cfg = self.cfg
         exponent = self.exponent()
@@ -408,7 +419,7 @@ class Estimator:
         direction = np.zeros_like(self.coef)
         direction[:, 0:4] = np.sign(offset_sum)
         direction[:, 5:8] = np.sign(gain_sum)
-        direction[:, 8:12] = -np.sign(skew_sum + cfg.alpha * level_sum)
+        direction[:, 8:12] = -np.sign(skew_sum)
         direction[:, ~(self.active & DECISION)] = 0
         direction[~running] = 0
         moving = direction != 0
@@ -569,7 +580,7 @@ class Simulation:
             beat_over = over.reshape(len(self.seeds), -1, LANES).any(axis=2)
             y = self.datapath.correct(code, estimator.coef, pad * LANES - 1,
                                       WINDOW_BEATS * LANES + 2)
-            sums = window_sums(y, beat_over)
+            sums = window_sums(y, beat_over, self.config.alpha_terms)
             events = estimator.step(*sums, running)
             self.windows += 1
             close = (self.position + WINDOW_BEATS) * LANES
