@@ -36,10 +36,17 @@ converge:
 
 # `make spurs` runs the compiled top level of each variant in the C++ harness of dv/spur/, with no
 # scoreboard (the other tests check bit-exactness). Each seed runs its loops for SPUR_SAMPLES
-# samples, holds them and dumps 1,024 stream beats, which dv/model/spur.py measures. GOS is held
-# to SPUR_LIMIT and GO is only reported. The harness is built once per variant and thread count.
+# samples with the tones detuned, and on the way, after SPUR_CHECKPOINT samples, and at the end
+# holds them, puts the tones on bins and dumps SPUR_RECORDS records of 1,024 stream beats, which
+# dv/model/spur.py measures on one record and on their coherent average. GOS is held to SPUR_LIMIT
+# on the averaged figure at the end, and GO is only reported. One extra run per variant (seed
+# floor) has no mismatch and no loops and gives the floor of both measurements. The harness is
+# built once per variant and thread count.
 SPUR_OUT ?= $(PERF_OUT)/spurs
-SPUR_SAMPLES ?= 2^28
+SPUR_SAMPLES ?= 2^30
+SPUR_CHECKPOINT ?= 2^28
+SPUR_RECORDS ?= 16
+SPUR_FLOOR_SAMPLES ?= 2^20
 SPUR_VARIANTS ?= gos go
 SPUR_SEEDS ?=
 SPUR_SEEDS_gos = $(or $(SPUR_SEEDS),2)
@@ -48,12 +55,13 @@ SPUR_THREADS ?= 1
 SPUR_JOBS ?= 4
 SPUR_LIMIT ?= -66
 SPUR_TIMEOUT ?= 21600
-SPUR_ROW := '%-7s %5s %-7s %8s %9s %7s %7s %7s  %s\n'
+SPUR_ROW := '%-7s %5s %-7s %7s %8s  %6s %6s %6s %6s  %6s %6s %6s %6s  %6s  %s\n'
 
 SPUR_SOURCES := dv/spur/elb_spur_main.cpp dv/spur/elb_spur_conv.h sw/elb_tiadc_regs.h $(MACRO_MODELS) \
   rtl/elb_tiadc_gos.f rtl/elb_tiadc_go.f $(sort $(shell grep -hv '^//' rtl/elb_tiadc_gos.f rtl/elb_tiadc_go.f))
 SPUR_HARNESS = $(SPUR_OUT)/$(1)-t$(SPUR_THREADS)/elb_spur
 SPUR_RUNS = $(foreach v,$(SPUR_VARIANTS),$(foreach s,$(shell seq 1 $(SPUR_SEEDS_$(v))),$(v):$(s)))
+SPUR_FLOORS = $(foreach v,$(SPUR_VARIANTS),$(v):floor)
 
 $(SPUR_OUT)/%/elb_spur: $(SPUR_SOURCES)
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -68,20 +76,34 @@ $(SPUR_OUT)/%/elb_spur: $(SPUR_SOURCES)
 spurs: $(foreach v,$(SPUR_VARIANTS),$(call SPUR_HARNESS,$(v)))
 	@rm -f $(SPUR_OUT)/*.row $(SPUR_OUT)/*.log $(SPUR_OUT)/dump-*.txt
 	@start=$$(date +%s); \
-	printf '%s\n' $(SPUR_RUNS) | xargs -P $(SPUR_JOBS) -I{} sh -c 'run={}; \
-	  bash dv/spur/spur_seed.sh $(SPUR_OUT)/$${run%%:*}-t$(SPUR_THREADS)/elb_spur $${run%%:*} $${run#*:} \
-	    $(SPUR_SAMPLES) $(SPUR_LIMIT) $(SPUR_OUT) $(SPUR_TIMEOUT) || true'; \
-	printf $(SPUR_ROW) variant seed result seconds cycles/s image offset worst "first lock (samples); reason"; \
+	printf '%s\n' $(SPUR_FLOORS) $(SPUR_RUNS) | xargs -P $(SPUR_JOBS) -I{} sh -c 'run={}; \
+	  variant=$${run%%:*}; seed=$${run#*:}; samples=$(SPUR_SAMPLES); checkpoint=$(SPUR_CHECKPOINT); \
+	  if [ $$seed = floor ]; then samples=$(SPUR_FLOOR_SAMPLES); checkpoint=0; fi; \
+	  bash dv/spur/spur_seed.sh $(SPUR_OUT)/$$variant-t$(SPUR_THREADS)/elb_spur $$variant $$seed \
+	    $$samples $$checkpoint $(SPUR_LIMIT) $(SPUR_OUT) $(SPUR_TIMEOUT) --records $(SPUR_RECORDS) || true'; \
+	printf $(SPUR_ROW) "" "" "" "" "" "after" "$(SPUR_CHECKPOINT)" "" "" "after" "$(SPUR_SAMPLES)" "" "" "" ""; \
+	printf $(SPUR_ROW) variant seed result seconds cycles/s image1 offs1 image$(SPUR_RECORDS) offs$(SPUR_RECORDS) \
+	  image1 offs1 image$(SPUR_RECORDS) offs$(SPUR_RECORDS) figure "first lock (samples); reason"; \
 	status=0; \
-	for run in $(SPUR_RUNS); do \
+	for run in $(SPUR_FLOORS) $(SPUR_RUNS); do \
 	  row=$(SPUR_OUT)/$${run%%:*}-$${run#*:}.row; \
-	  if [ ! -s $$row ]; then printf $(SPUR_ROW) $${run%%:*} $${run#*:} FAIL - - - - - "no result"; status=1; continue; fi; \
-	  IFS=$$'\t' read -r variant seed verdict seconds speed image offset figure locks reason < $$row; \
-	  printf $(SPUR_ROW) "$$variant" "$$seed" "$$verdict" "$$seconds" "$$speed" "$$image" "$$offset" "$$figure" \
-	    "$$locks$${reason:+; $$reason}"; \
+	  if [ ! -s $$row ]; then \
+	    printf $(SPUR_ROW) $${run%%:*} $${run#*:} FAIL - - - - - - - - - - - "no result"; status=1; continue; \
+	  fi; \
+	  IFS=$$'\t' read -r variant seed verdict seconds speed early_image early_offset early_image16 \
+	    early_offset16 image offset image16 offset16 figure locks reason < $$row; \
+	  printf $(SPUR_ROW) "$$variant" "$$seed" "$$verdict" "$$seconds" "$$speed" "$$early_image" \
+	    "$$early_offset" "$$early_image16" "$$early_offset16" "$$image" "$$offset" "$$image16" \
+	    "$$offset16" "$$figure" "$$locks$${reason:+; $$reason}"; \
 	  [ "$$verdict" != FAIL ] || status=1; \
 	done; \
-	echo "spurs: $(SPUR_SAMPLES) samples a seed, limit $(SPUR_LIMIT) dBc for GOS, wall time $$(($$(date +%s) - start)) s, logs and dumps in $(SPUR_OUT)"; \
+	for variant in $(SPUR_VARIANTS); do \
+	  cat $(SPUR_OUT)/$$variant-[0-9]*.row 2>/dev/null | python3 dv/spur/spur_summary.py $$variant || status=1; \
+	done; \
+	echo "spurs: $(SPUR_SAMPLES) samples a seed, figures in dBc after $(SPUR_CHECKPOINT) and" \
+	  "$(SPUR_SAMPLES) samples on one record and averaged over $(SPUR_RECORDS), limit $(SPUR_LIMIT) dBc" \
+	  "for GOS on the averaged figure after $(SPUR_SAMPLES) (figure column), wall time" \
+	  "$$(($$(date +%s) - start)) s, logs and dumps in $(SPUR_OUT)"; \
 	exit $$status
 
 # `make reconverge` runs the harness of make spurs with a step change of one sub-converter's

@@ -2,9 +2,13 @@
 """Interleaving spurs of a dumped output record on a 16,384-point FFT.
 
 The dump holds one output beat per line, 16 signed integers in 12.4 (the raw
-stream value), lane 0 first. Lines starting with # are comments. The first
-1,024 beats are taken as one contiguous record of 16,384 samples, so the
-tones must sit on bins of that record (no window is applied).
+stream value), lane 0 first. Lines starting with # are comments, and a
+"# records N" line says how many consecutive records of 1,024 beats it holds
+(one if absent). Each record is 16,384 contiguous samples, so the tones must
+sit on bins of the record (no window is applied). The figure is measured on
+the first record alone and on the coherent average of all records, which
+lowers the noise in every bin and leaves the spurs as they are; the averaged
+figure is the one held to the limit.
 
 An image spur sits at k fs/4 +- f of a tone and is measured against that
 tone. An offset spur sits at fs/4 or fs/2 and is measured against the total
@@ -27,12 +31,18 @@ class DumpError(Exception):
     pass
 
 
-def read_dump(path, beats=BEATS):
+def read_dump(path, records=None):
+    """Samples of the dump as an array of records x 16,384, and the record count."""
     rows = []
     with open(path, encoding="ascii") as dump:
         for number, line in enumerate(dump, 1):
             text = line.strip()
-            if not text or text.startswith("#"):
+            if not text:
+                continue
+            if text.startswith("#"):
+                words = text[1:].split()
+                if records is None and len(words) == 2 and words[0] == "records":
+                    records = int(words[1])
                 continue
             words = text.split()
             if len(words) != LANES:
@@ -44,9 +54,12 @@ def read_dump(path, beats=BEATS):
             if any(value < -32768 or value > 32767 for value in values):
                 raise DumpError(f"{path}:{number}: sample outside 16-bit range")
             rows.append(values)
+    records = records or 1
+    beats = records * BEATS
     if len(rows) < beats:
-        raise DumpError(f"{path}: {len(rows)} beats, the FFT needs {beats}")
-    return np.array(rows[:beats], dtype=np.float64).reshape(-1) / OUT_SCALE
+        raise DumpError(f"{path}: {len(rows)} beats, {records} records need {beats}")
+    samples = np.array(rows[:beats], dtype=np.float64).reshape(records, FFT_POINTS)
+    return samples / OUT_SCALE
 
 
 def bin_power(samples):
@@ -126,14 +139,16 @@ def worst(result):
     return max(figures)
 
 
-def report(result, out=sys.stdout):
-    print(f"tones: {len(result['tones'])}, signal {result['signal_dbfs']:.1f} dBFS", file=out)
+def report(result, label, out=sys.stdout):
+    print(f"{label}: tones {len(result['tones'])}, signal {result['signal_dbfs']:.1f} dBFS",
+          file=out)
     if result["image"] is not None:
         level, spur, tone = result["image"]
-        print(f"worst image spur: {level:.1f} dBc at bin {spur} (tone at bin {tone})", file=out)
+        print(f"{label}: worst image spur: {level:.1f} dBc at bin {spur} (tone at bin {tone})",
+              file=out)
     level, spur = result["offset"]
-    print(f"worst offset spur: {level:.1f} dBc at bin {spur}", file=out)
-    print(f"dc: {result['dc']:.1f} dBc (not an interleaving spur)", file=out)
+    print(f"{label}: worst offset spur: {level:.1f} dBc at bin {spur}", file=out)
+    print(f"{label}: dc: {result['dc']:.1f} dBc (not an interleaving spur)", file=out)
     for tone, spur in result["skipped"]:
         print(f"not measured: image bin {spur} of tone {tone} falls on a tone or offset bin",
               file=out)
@@ -145,25 +160,32 @@ def main():
     parser.add_argument("--limit", type=float, required=True,
                         help="worst spur allowed, in dBc (for example -66)")
     parser.add_argument("--tones", help="comma-separated tone bins; found from the spectrum if left out")
+    parser.add_argument("--records", type=int,
+                        help="records to average; from the dump's header if left out, else 1")
     args = parser.parse_args()
 
     try:
-        samples = read_dump(args.dump)
+        records = read_dump(args.dump, args.records)
         tones = [int(word) for word in args.tones.split(",")] if args.tones else None
         if tones and any(t <= 0 or t >= FFT_POINTS // 2 for t in tones):
             raise DumpError("tone bins must lie strictly between DC and fs/2")
-        result = measure(samples, tones)
-    except (DumpError, OSError) as error:
+        single = measure(records[0], tones)
+        averaged = measure(records.mean(axis=0), tones or single["tones"])
+    except (DumpError, OSError, ValueError) as error:
         print(f"spur: {error}", file=sys.stderr)
         return 2
 
-    report(result)
-    if result["image"] is None:
+    count = records.shape[0]
+    report(single, "one record")
+    report(averaged, f"average of {count}")
+    if single["image"] is None or averaged["image"] is None:
         print("spur: no image bin could be measured", file=sys.stderr)
         return 2
-    figure = worst(result)
+    print(f"single-record spur: {worst(single):.1f} dBc")
+    figure = worst(averaged)
     verdict = "PASS" if figure <= args.limit else "FAIL"
-    print(f"worst interleaving spur: {figure:.1f} dBc, limit {args.limit:.1f} dBc: {verdict}")
+    print(f"worst interleaving spur: {figure:.1f} dBc over {count} records, "
+          f"limit {args.limit:.1f} dBc: {verdict}")
     return 0 if verdict == "PASS" else 1
 
 

@@ -104,6 +104,7 @@ class Converter {
     for (int t = 0; t < kTones; t++) {
       phase[t] = random_.uniform(0.0, kTwoPi);
       detune[t] = random_.uniform(0.1, 0.4) * random_.sign();
+      running_detune_[t] = detune[t];
     }
     prepare();
   }
@@ -116,13 +117,22 @@ class Converter {
     for (int b = 0; b < kRecordBeats; b++) analog(b, &table_[static_cast<size_t>(b) * kLanes]);
   }
 
+  // Tones back off their bins, for the loops to run on after a held record
+  void detune_again() {
+    std::copy(std::begin(running_detune_), std::end(running_detune_), std::begin(detune));
+    table_.clear();
+    prepare();
+  }
+
   // Step change of one sub-converter's mismatch, from the next beat on. A converter built without
   // skew mismatch keeps none.
   void step_change(int subconverter, double gain_step, double skew_step) {
     gain[subconverter] += gain_step;
     if (with_skew_) skew[subconverter] += skew_step;
+    const bool on_bins = !table_.empty();
     table_.clear();
     prepare();
+    if (on_bins) retune();
   }
 
   // Codes and over-range bits of beat b
@@ -227,6 +237,7 @@ class Converter {
   bool with_skew_;
   double lane_re_[kTones][kLanes];
   double lane_im_[kTones][kLanes];
+  double running_detune_[kTones];
   double rotation_re_[kTones];
   double rotation_im_[kTones];
   double phasor_re_[kTones];

@@ -64,6 +64,9 @@ struct Options {
   double step_gain = 0.005;
   double step_skew = 0.003;
   std::string trace;
+  uint64_t checkpoint = 0;
+  std::string checkpoint_dump;
+  int records = 16;
 };
 
 [[noreturn]] void fail(const char* format, ...) {
@@ -123,18 +126,32 @@ Options parse_options(int argc, char** argv) {
       options.step_skew = std::atof(value("--step-skew"));
     } else if (arg == "--trace") {
       options.trace = value("--trace");
+    } else if (arg == "--checkpoint") {
+      options.checkpoint = parse_count(value("--checkpoint"));
+    } else if (arg == "--checkpoint-dump") {
+      options.checkpoint_dump = value("--checkpoint-dump");
+    } else if (arg == "--records") {
+      options.records = std::atoi(value("--records"));
     } else if (arg.rfind("+verilator+", 0) == 0) {
       continue;
     } else {
       fail("unknown option %s (--variant gos|go, --seed N, --samples N|2^N, --poll-beats N, "
            "--dump FILE, --no-dump, --gain G, --offset LSB, --skew TS, --no-loops, "
            "--progress-beats N, --step-at N|2^N, --step-sub K, --step-gain G, --step-skew TS, "
-           "--trace FILE)",
+           "--trace FILE, --checkpoint N|2^N, --checkpoint-dump FILE, --records N)",
            arg.c_str());
     }
   }
   if (options.variant != "gos" && options.variant != "go") fail("variant must be gos or go");
   if (options.poll_beats == 0) fail("--poll-beats must be at least 1");
+  if (options.records < 1 || options.records > 64) fail("--records must lie in 1..64");
+  if (options.checkpoint) {
+    if (options.checkpoint % kLanes || options.checkpoint >= options.samples)
+      fail("--checkpoint must be a whole beat before the end of the run");
+    if (options.checkpoint_dump.empty() || options.dump.empty())
+      fail("--checkpoint needs --checkpoint-dump and a final dump");
+    if (options.step_at) fail("--checkpoint and --step-at do not go together");
+  }
   if (options.step_at) {
     if (options.step_at % kLanes || options.step_at >= options.samples)
       fail("--step-at must be a whole beat before the end of the run");
@@ -257,19 +274,21 @@ class Bench {
     if (slverr) fail("APB write of 0x%08X to 0x%03X returned pslverr", data, address);
   }
 
-  // Keep 1,024 stream beats starting at stream beat first
-  void record_from(uint64_t first) {
+  // Keep beats stream beats starting at stream beat first
+  void record_from(uint64_t first, size_t beats) {
     record_first_ = first;
+    record_beats_ = beats;
     record_.clear();
-    record_.reserve(kRecordBeats);
+    record_.reserve(beats);
   }
-  bool record_full() const { return record_.size() == kRecordBeats; }
+  bool record_full() const { return record_.size() == record_beats_; }
   const std::vector<std::array<int16_t, kLanes>>& record() const { return record_; }
 
   uint64_t adc_edges() const { return adc_edges_; }
   uint64_t start_edge() const { return start_edge_; }
   uint64_t stream_beats() const { return stream_beats_; }
   uint64_t framing_errors() const { return framing_errors_; }
+  uint64_t break_marks() const { return break_marks_; }
   uint64_t samples_since_start() const {
     return start_edge_ == kNever ? 0 : (adc_edges_ - start_edge_) * kLanes;
   }
@@ -301,8 +320,12 @@ class Bench {
   void sample_system_outputs() {
     // Stream: tready is high, so a beat moves on every edge with tvalid
     if (dut_->axis_tvalid) {
-      const bool user = dut_->axis_tuser;
+      const bool user = dut_->axis_tuser & 1;
       const bool last = dut_->axis_tlast;
+      if (dut_->axis_tuser & 2) {
+        if (!user) framing_errors_++;
+        break_marks_++;
+      }
       if (user) block_position_ = 0;
       if (block_position_ != kNever) {
         const bool expect_last = block_position_ == kBlockLen - 1;
@@ -311,7 +334,7 @@ class Bench {
       } else {
         framing_errors_++;
       }
-      if (stream_beats_ >= record_first_ && record_.size() < kRecordBeats) {
+      if (stream_beats_ >= record_first_ && record_.size() < record_beats_) {
         std::array<int16_t, kLanes> lanes;
         for (int i = 0; i < kLanes; i++) {
           const int bit = i * kOutBits;
@@ -390,7 +413,9 @@ class Bench {
   uint64_t stream_beats_ = 0;
   uint64_t block_position_ = kNever;
   uint64_t framing_errors_ = 0;
+  uint64_t break_marks_ = 0;
   uint64_t record_first_ = kNever;
+  size_t record_beats_ = 0;
   std::vector<std::array<int16_t, kLanes>> record_;
 };
 
@@ -635,6 +660,50 @@ class Recovery {
   FILE* trace_ = nullptr;
 };
 
+// Holds the loops, moves the tones onto their bins and keeps records x 1,024 stream beats in a
+// dump. Beats sampled before the move but not yet streamed are fewer than the FIFO depth plus the
+// pipeline, so skipping 256 stream beats clears them all. The set must not move meanwhile.
+Coefficients held_record(Bench& bench, Converter& converter, bool gos, int types, uint32_t enable,
+                         uint32_t hold, const Options& options, const std::string& path,
+                         const std::string& tones, uint32_t summary) {
+  bench.write(ELB_LOOP_CTRL, enable | hold);
+  bench.run_adc(128);
+  const uint64_t samples = bench.samples_since_start();
+  const Coefficients frozen = read_coefficients(bench, gos);
+  std::printf("spur: coefficients held after %" PRIu64 " samples: %s\n", samples,
+              describe(frozen, types).c_str());
+
+  converter.retune();
+  const size_t beats = static_cast<size_t>(kRecordBeats) * options.records;
+  bench.record_from(bench.stream_beats() + kRecordSkip, beats);
+  const uint64_t limit = bench.adc_edges() + 4 * (kRecordSkip + beats);
+  while (!bench.record_full()) {
+    bench.run_adc(64);
+    if (bench.adc_edges() > limit) fail("stream gave no %zu beats after the tones moved", beats);
+  }
+  const Coefficients after = read_coefficients(bench, gos);
+  if (std::memcmp(&after, &frozen, sizeof after) != 0)
+    fail("coefficients moved during the record: %s", describe(after, types).c_str());
+
+  FILE* dump = std::fopen(path.c_str(), "w");
+  if (!dump) fail("cannot open %s", path.c_str());
+  std::fprintf(dump, "# variant %s, seed %" PRIu64 ", %" PRIu64 " samples before hold\n",
+               options.variant.c_str(), options.seed, samples);
+  std::fprintf(dump, "# tones %s\n", tones.c_str());
+  std::fprintf(dump, "# records %d\n", options.records);
+  std::fprintf(dump, "# coefficients %s\n", describe(frozen, types).c_str());
+  std::fprintf(dump, "# LOOP_SUMMARY 0x%X\n", summary);
+  for (const auto& beat : bench.record()) {
+    for (int i = 0; i < kLanes; i++) std::fprintf(dump, i ? " %d" : "%d", beat[i]);
+    std::fprintf(dump, "\n");
+  }
+  if (std::fclose(dump) != 0) fail("cannot write %s", path.c_str());
+  std::printf("spur: dump of %d records of %d beats in %s\n", options.records, kRecordBeats,
+              path.c_str());
+  std::fflush(stdout);
+  return frozen;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -697,9 +766,20 @@ int main(int argc, char** argv) {
   // change the gains and skews are polled too
   uint64_t poll_lock[3] = {Bench::kNever, Bench::kNever, Bench::kNever};
   uint64_t next_progress = options.progress_beats;
+  bool checkpoint_due = options.checkpoint != 0;
   while (bench.samples_since_start() < options.samples) {
-    const uint64_t left = (options.samples - bench.samples_since_start() + kLanes - 1) / kLanes;
+    const uint64_t until = checkpoint_due ? options.checkpoint : options.samples;
+    const uint64_t left = (until - bench.samples_since_start() + kLanes - 1) / kLanes;
     bench.run_adc(std::min<uint64_t>(options.poll_beats, left));
+    if (checkpoint_due && bench.samples_since_start() >= options.checkpoint) {
+      // Held figures on the way, then the tones move off their bins and the loops go on
+      checkpoint_due = false;
+      held_record(bench, converter, gos, types, enable, hold, options, options.checkpoint_dump,
+                  tones, bench.read(ELB_LOOP_SUMMARY));
+      converter.detune_again();
+      bench.write(ELB_LOOP_CTRL, enable);
+      continue;
+    }
     const uint32_t summary = bench.read(ELB_LOOP_SUMMARY);
     for (int t = 0; t < types; t++)
       if (poll_lock[t] == Bench::kNever && ((summary >> t) & 1))
@@ -735,12 +815,8 @@ int main(int argc, char** argv) {
 
   // Hold the loops and let any step sequence in flight finish before the set is read
   const bool record = !options.dump.empty();
-  Coefficients frozen{};
   if (record) {
-    bench.write(ELB_LOOP_CTRL, enable | hold);
-    bench.run_adc(128);
-    frozen = read_coefficients(bench, gos);
-    std::printf("spur: coefficients held: %s\n", describe(frozen, types).c_str());
+    held_record(bench, converter, gos, types, enable, hold, options, options.dump, tones, summary);
   } else {
     std::printf("spur: coefficients at the end: %s\n",
                 describe(read_coefficients(bench, gos), types).c_str());
@@ -751,46 +827,14 @@ int main(int argc, char** argv) {
     std::printf("spur: LOOP_STATE[%d] 0x%08X, LOOP_GEAR[%d] 0x%08X\n", k, state, k, gear);
   }
 
-  // Tones onto their bins from the next beat. Beats sampled before it but not yet streamed are
-  // fewer than the FIFO depth plus the pipeline, so skipping 256 stream beats clears them all.
-  if (record) {
-    converter.retune();
-    bench.record_from(bench.stream_beats() + kRecordSkip);
-    const uint64_t limit = bench.adc_edges() + 4 * (kRecordSkip + kRecordBeats);
-    while (!bench.record_full()) {
-      bench.run_adc(64);
-      if (bench.adc_edges() > limit)
-        fail("stream gave no %d beats after the tones moved", kRecordBeats);
-    }
-
-    // The set must not have moved while the record passed
-    const Coefficients after = read_coefficients(bench, gos);
-    if (std::memcmp(&after, &frozen, sizeof after) != 0)
-      fail("coefficients moved during the record: %s", describe(after, types).c_str());
-  }
   const uint32_t alarm = bench.read(ELB_ALARM);
   const uint32_t drops = bench.read(ELB_DROP_COUNT);
   const uint32_t frame = bench.read(ELB_FRAME_STATUS);
   std::printf("spur: ALARM 0x%03X, DROP_COUNT %u, FRAME_STATUS 0x%08X, stream beats %" PRIu64
-              ", framing errors %" PRIu64 ", clipped samples %" PRIu64 "\n",
+              ", framing errors %" PRIu64 ", break marks %" PRIu64 ", clipped samples %" PRIu64
+              "\n",
               alarm, drops, frame, bench.stream_beats(), bench.framing_errors(),
-              converter.clipped);
-
-  // Write the dump before judging, so that a failed run can still be looked at
-  if (record) {
-    FILE* dump = std::fopen(options.dump.c_str(), "w");
-    if (!dump) fail("cannot open %s", options.dump.c_str());
-    std::fprintf(dump, "# variant %s, seed %" PRIu64 ", %" PRIu64 " samples before hold\n",
-                 options.variant.c_str(), options.seed, run_samples);
-    std::fprintf(dump, "# tones %s\n", tones.c_str());
-    std::fprintf(dump, "# coefficients %s\n", describe(frozen, types).c_str());
-    std::fprintf(dump, "# LOOP_SUMMARY 0x%X\n", summary);
-    for (const auto& beat : bench.record()) {
-      for (int i = 0; i < kLanes; i++) std::fprintf(dump, i ? " %d" : "%d", beat[i]);
-      std::fprintf(dump, "\n");
-    }
-    if (std::fclose(dump) != 0) fail("cannot write %s", options.dump.c_str());
-  }
+              bench.break_marks(), converter.clipped);
 
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
@@ -802,9 +846,12 @@ int main(int argc, char** argv) {
     fail("stream alarm raised (ALARM 0x%03X)", alarm);
   if (drops != 0) fail("%u blocks dropped", drops);
   if (bench.framing_errors() != 0) fail("%" PRIu64 " beats out of block order", bench.framing_errors());
+  // Only the first block after frame lock may carry the break mark
+  if (bench.break_marks() > 1)
+    fail("%" PRIu64 " blocks with the break mark, where only the first after lock may have it",
+         bench.break_marks());
   for (int t = 0; options.loops && t < types; t++)
     if (!((summary >> t) & 1)) fail("%s loop not locked at the end of the run", kTypeNames[t]);
   if (!back) fail("not back within twice the settled residual by the end of the run");
-  if (record) std::printf("spur: dump of %d beats in %s\n", kRecordBeats, options.dump.c_str());
   return 0;
 }
