@@ -738,6 +738,7 @@ def advance_marks(sim, until, checkpoints, result):
             point = checkpoint(sim)
             point["mark"] = mark
             result["checkpoints"].append(point)
+            print_point(sim, point)
 
 
 def run(variant, seeds, config, samples, step_at=0, step_sub=2, step_gain=0.005,
@@ -921,9 +922,8 @@ def power_text(samples):
     return f"2^{exponent:.0f}" if exponent == int(exponent) else str(samples)
 
 
-def print_checkpoints(result, out=sys.stdout):
-    """Per-seed figures at every checkpoint, the held spurs single-record and averaged."""
-    sim = result["sim"]
+def print_point(sim, point, out=sys.stdout):
+    """Per-seed figures at one checkpoint, the held spurs single-record and averaged."""
 
     def line(text=""):
         print(text, file=out)
@@ -931,34 +931,43 @@ def print_checkpoints(result, out=sys.stdout):
     coefficient_names = ([f"o{k}" for k in range(SUBADCS)] + [f"g{k}" for k in range(SUBADCS)]
                          + [f"s{k}" for k in range(SUBADCS)])
     shown = [c for c in range(COEFS) if COEF_TYPE[c] < sim.types]
-    for point in result["checkpoints"]:
-        figures = point["figures"]
-        line(f"  held after {power_text(point['mark'])} samples: spurs in dBc on one record and "
-             f"averaged over {AVERAGED_RECORDS} coherent records, error per coefficient "
-             f"(LSB, ppm, ppm Ts; gain and skew sets without common mode), exponent in use")
-        line("  " + f"{'seed':>5s} {'img1':>6s} {'off1':>6s} {'img16':>6s} {'off16':>6s} "
-             f"{'ratio':>6s} " + "".join(f"{coefficient_names[c]:>7s}" for c in shown)
-             + "  exponents o/g/s")
-        for row, seed in enumerate(sim.seeds):
-            error = point["error"][row]
-            exponents = "/".join(
-                ",".join(str(int(point["exponent"][row, c]))
-                         for c in range(kind * SUBADCS, (kind + 1) * SUBADCS) if DECISION[c])
-                for kind in range(sim.types))
-            line("  " + f"{seed:>5d} " + " ".join(f"{v:>6.1f}" for v in figures[row])
-                 + f" {point['ratio'][row]:>6.3f} "
-                 + "".join(f" {error[c]:>6.2f}" if COEF_TYPE[c] == OFFSET else f" {error[c]:>6.0f}"
-                           for c in shown) + "  " + exponents)
-        names = ("image, one record", "offset, one record", f"image, {AVERAGED_RECORDS} records",
-                 f"offset, {AVERAGED_RECORDS} records")
-        summary = ", ".join(f"{name} {figures[:, i].max():.1f}/{np.median(figures[:, i]):.1f}"
-                            for i, name in enumerate(names))
-        line(f"  worst/median after {power_text(point['mark'])}: {summary}")
-        for kind in range(1, sim.types):
-            mask = DECISION & (COEF_TYPE == kind)
-            values = np.abs(point["error"][:, mask])
-            line(f"  {TYPE_NAMES[kind]} error rms {np.sqrt(np.mean(values ** 2)):.0f}, "
-                 f"worst {values.max():.0f} {UNIT_NAMES[kind]}")
+    figures = point["figures"]
+    line(f"  held after {power_text(point['mark'])} samples: spurs in dBc on one record and "
+         f"averaged over {AVERAGED_RECORDS} coherent records, error per coefficient "
+         f"(LSB, ppm, ppm Ts; gain and skew sets without common mode), exponent in use")
+    line("  " + f"{'seed':>5s} {'img1':>6s} {'off1':>6s} {'img16':>6s} {'off16':>6s} "
+         f"{'ratio':>6s} " + "".join(f"{coefficient_names[c]:>7s}" for c in shown)
+         + "  exponents o/g/s  first lock o/g/s, samples")
+    for row, seed in enumerate(sim.seeds):
+        error = point["error"][row]
+        exponents = "/".join(
+            ",".join(str(int(point["exponent"][row, c]))
+                     for c in range(kind * SUBADCS, (kind + 1) * SUBADCS) if DECISION[c])
+            for kind in range(sim.types))
+        line("  " + f"{seed:>5d} " + " ".join(f"{v:>6.1f}" for v in figures[row])
+             + f" {point['ratio'][row]:>6.3f} "
+             + "".join(f" {error[c]:>6.2f}" if COEF_TYPE[c] == OFFSET else f" {error[c]:>6.0f}"
+                       for c in shown) + "  " + exponents + "  "
+             + "/".join(f"{int(t) // 1000}k" if t >= 0 else "never"
+                        for t in sim.first_lock[row, :sim.types]))
+    names = ("image, one record", "offset, one record", f"image, {AVERAGED_RECORDS} records",
+             f"offset, {AVERAGED_RECORDS} records")
+    summary = ", ".join(f"{name} {figures[:, i].max():.1f}/{np.median(figures[:, i]):.1f}"
+                        for i, name in enumerate(names))
+    line(f"  worst/median after {power_text(point['mark'])}: {summary}")
+    for kind in range(1, sim.types):
+        mask = DECISION & (COEF_TYPE == kind)
+        values = np.abs(point["error"][:, mask])
+        line(f"  {TYPE_NAMES[kind]} error rms {np.sqrt(np.mean(values ** 2)):.0f}, "
+             f"worst {values.max():.0f} {UNIT_NAMES[kind]}")
+    out.flush()
+
+
+def print_modes(result, out=sys.stdout):
+    sim = result["sim"]
+
+    def line(text=""):
+        print(text, file=out)
 
     if result["modes"]:
         line("  rms over seeds of the set's error per mode (slow: s_1..s_3 against s_0; "
@@ -1094,7 +1103,7 @@ def main():
         if not args.step_at:
             print("  no step change run (--step-at 0)")
         status = max(status, print_report(result))
-        print_checkpoints(result)
+        print_modes(result)
         print(f"  {time.time() - start:.0f} s")
     return status
 
