@@ -292,15 +292,11 @@ class Datapath:
         if not self.gos:
             return np.clip(v[:, first:first + count], -32768, 32767)
 
-        # The tap sums stay far below 2^53, so the correlation in floating point is exact
         half = self.half
-        kernel = np.zeros(2 * half + 1)
-        kernel[half + 1:] = self.taps
-        kernel[:half] = -self.taps[::-1]
-        total = np.empty((code.shape[0], count), dtype=np.int64)
-        source = v[:, first - half:first + count + half].astype(np.float64)
-        for row in range(code.shape[0]):
-            total[row] = np.rint(np.correlate(source[row], kernel, "valid"))
+        source = v[:, first - half:first + count + half]
+        total = np.zeros((code.shape[0], count), dtype=np.int64)
+        for m, tap in enumerate(self.taps, 1):
+            total += tap * (source[:, half + m:half + m + count] - source[:, half - m:half - m + count])
         d = (total + (1 << (self.shift - 1))) >> self.shift
         skew_dp = (coef[:, 8:12] + 8) >> 4
         c = (np.tile(skew_dp, reps)[:, first:first + count] * d + (1 << 15)) >> 16
