@@ -152,11 +152,12 @@ reconverge: $(foreach v,$(SPUR_VARIANTS),$(call SPUR_HARNESS,$(v)))
 	exit $$status
 
 # The NumPy loop model at the model's defaults (the reset values of the loop words): 8 seeds
-# for 2^28 samples in GOS and GO side by side, each with a copy that takes a step change after
-# 2^27 samples. Fails when a figure cannot be computed or a target is missed.
+# for 2^30 samples in GOS and GO side by side, with the held figures per seed after 2^28 and 2^30
+# samples, each with a copy that takes a step change after 2^27 samples. Fails when a figure
+# cannot be computed or a target is missed. A run takes hours.
 .PHONY: loop-model
 
-LOOP_MODEL_ARGS ?= --seeds 8 --samples 2**28 --step-at 2**27
+LOOP_MODEL_ARGS ?= --seeds 8 --samples 2**30 --checkpoints 2**28 2**30 --step-at 2**27
 
 loop-model:
 	@mkdir -p $(PERF_OUT)

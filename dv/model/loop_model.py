@@ -779,7 +779,12 @@ def run(variant, seeds, config, samples, step_at=0, step_sub=2, step_gain=0.005,
     advance_marks(sim, samples, checkpoints, result)
     if spurs:
         last = [c for c in result["checkpoints"] if c["mark"] == samples]
-        result["spurs"] = last[0]["figures"][:, :2] if last else sim.spurs()
+        if last:
+            result["spurs"] = last[0]["figures"][:, 2:4]
+            result["spur_records"] = AVERAGED_RECORDS
+        else:
+            result["spurs"] = sim.spurs()
+            result["spur_records"] = 1
     return result
 
 
@@ -870,7 +875,8 @@ def print_report(result, out=sys.stdout):
     if "spurs" in result:
         spurs = result["spurs"]
         miss |= bool(spurs.max() > result.get("limit", -66.0))
-        line(f"  spurs after the run, 16,384-point FFT, dBc: image worst {spurs[:, 0].max():.1f} "
+        line(f"  spurs after the run, 16,384-point FFT, {result['spur_records']} record(s), dBc: "
+             f"image worst {spurs[:, 0].max():.1f} "
              f"median {np.median(spurs[:, 0]):.1f}, offset worst {spurs[:, 1].max():.1f} "
              f"median {np.median(spurs[:, 1]):.1f}")
         line(f"  image per seed: {' '.join(f'{v:.1f}' for v in spurs[:, 0])}")
