@@ -55,6 +55,9 @@ SPUR_THREADS ?= 1
 SPUR_JOBS ?= 4
 SPUR_LIMIT ?= -66
 SPUR_TIMEOUT ?= 21600
+# Extra harness options for experiments, for example --write 0x190=0x00C48281 to run with another
+# ALPHA_CFG; the figures of the specification are taken at the reset values
+SPUR_HARNESS_ARGS ?=
 SPUR_ROW := '%-7s %5s %-7s %7s %8s  %6s %6s %6s %6s  %6s %6s %6s %6s  %6s  %s\n'
 
 SPUR_SOURCES := dv/spur/elb_spur_main.cpp dv/spur/elb_spur_conv.h sw/elb_tiadc_regs.h $(MACRO_MODELS) \
@@ -80,7 +83,7 @@ spurs: $(foreach v,$(SPUR_VARIANTS),$(call SPUR_HARNESS,$(v)))
 	  variant=$${run%%:*}; seed=$${run#*:}; samples=$(SPUR_SAMPLES); checkpoint=$(SPUR_CHECKPOINT); \
 	  if [ $$seed = floor ]; then samples=$(SPUR_FLOOR_SAMPLES); checkpoint=0; fi; \
 	  bash dv/spur/spur_seed.sh $(SPUR_OUT)/$$variant-t$(SPUR_THREADS)/elb_spur $$variant $$seed \
-	    $$samples $$checkpoint $(SPUR_LIMIT) $(SPUR_OUT) $(SPUR_TIMEOUT) --records $(SPUR_RECORDS) || true'; \
+	    $$samples $$checkpoint $(SPUR_LIMIT) $(SPUR_OUT) $(SPUR_TIMEOUT) --records $(SPUR_RECORDS) $(SPUR_HARNESS_ARGS) || true'; \
 	printf $(SPUR_ROW) "" "" "" "" "" "after" "$(SPUR_CHECKPOINT)" "" "" "after" "$(SPUR_SAMPLES)" "" "" "" ""; \
 	printf $(SPUR_ROW) variant seed result seconds cycles/s image1 offs1 image$(SPUR_RECORDS) offs$(SPUR_RECORDS) \
 	  image1 offs1 image$(SPUR_RECORDS) offs$(SPUR_RECORDS) figure "first lock (samples); reason"; \
@@ -127,7 +130,7 @@ reconverge: $(foreach v,$(SPUR_VARIANTS),$(call SPUR_HARNESS,$(v)))
 	printf '%s\n' $(SPUR_RUNS) | xargs -P $(SPUR_JOBS) -I{} sh -c 'run={}; \
 	  bash dv/spur/reconverge_seed.sh $(SPUR_OUT)/$${run%%:*}-t$(SPUR_THREADS)/elb_spur $${run%%:*} \
 	    $${run#*:} $(RECONVERGE_SAMPLES) $(RECONVERGE_STEP_AT) $(RECONVERGE_POLL) $(RECONVERGE_OUT) \
-	    $(SPUR_TIMEOUT) || true'; \
+	    $(SPUR_TIMEOUT) $(SPUR_HARNESS_ARGS) || true'; \
 	printf $(RECONVERGE_ROW) "" "" "" "" gain "" "" "" "" skew "" "" "" "" ""; \
 	printf $(RECONVERGE_ROW) variant seed result seconds residual samples ms gears drops \
 	  residual samples ms gears drops reason; \

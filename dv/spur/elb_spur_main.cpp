@@ -9,6 +9,7 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vdut.h"
@@ -67,6 +68,7 @@ struct Options {
   uint64_t checkpoint = 0;
   std::string checkpoint_dump;
   int records = 16;
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
 };
 
 [[noreturn]] void fail(const char* format, ...) {
@@ -132,13 +134,24 @@ Options parse_options(int argc, char** argv) {
       options.checkpoint_dump = value("--checkpoint-dump");
     } else if (arg == "--records") {
       options.records = std::atoi(value("--records"));
+    } else if (arg == "--write") {
+      // ADDRESS=VALUE, written after reset before the loops are enabled
+      const char* text = value("--write");
+      char* end = nullptr;
+      const unsigned long address = std::strtoul(text, &end, 0);
+      if (*end != '=') fail("--write takes ADDRESS=VALUE, not %s", text);
+      const unsigned long data = std::strtoul(end + 1, &end, 0);
+      if (*end != '\0' || address > 0xFFF || data > 0xFFFFFFFFul)
+        fail("--write takes ADDRESS=VALUE, not %s", text);
+      options.writes.emplace_back(static_cast<uint32_t>(address), static_cast<uint32_t>(data));
     } else if (arg.rfind("+verilator+", 0) == 0) {
       continue;
     } else {
       fail("unknown option %s (--variant gos|go, --seed N, --samples N|2^N, --poll-beats N, "
            "--dump FILE, --no-dump, --gain G, --offset LSB, --skew TS, --no-loops, "
            "--progress-beats N, --step-at N|2^N, --step-sub K, --step-gain G, --step-skew TS, "
-           "--trace FILE, --checkpoint N|2^N, --checkpoint-dump FILE, --records N)",
+           "--trace FILE, --checkpoint N|2^N, --checkpoint-dump FILE, --records N, "
+           "--write ADDRESS=VALUE)",
            arg.c_str());
     }
   }
@@ -743,6 +756,10 @@ int main(int argc, char** argv) {
     if (tries > 1000) fail("converter domain never ready");
 
   bench.write(ELB_FRAME_CFG, ELB_FRAME_CFG_VALUE(kBlockLen, kBlocks));
+  for (const auto& [address, data] : options.writes) {
+    bench.write(address, data);
+    std::printf("spur: wrote 0x%08X to 0x%03X\n", data, address);
+  }
   uint32_t enable = 0;
   uint32_t hold = 0;
   for (int t = 0; options.loops && t < types; t++) {

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # One seed of make reconverge: the harness with a step change, as one row of the table.
-# Usage: reconverge_seed.sh HARNESS VARIANT SEED SAMPLES STEP_AT POLL_BEATS OUT_DIR TIMEOUT_S
+# Usage: reconverge_seed.sh HARNESS VARIANT SEED SAMPLES STEP_AT POLL_BEATS OUT_DIR TIMEOUT_S [OPTION...]
 set -u
 
 harness=$1
@@ -11,6 +11,7 @@ step_at=$5
 poll=$6
 out=$7
 timeout_s=$8
+shift 8
 
 log=$out/$variant-$seed.log
 trace=$out/trace-$variant-$seed.txt
@@ -20,7 +21,8 @@ rm -f "$row" "$trace"
 start=$(date +%s)
 status=0
 timeout "$timeout_s" "$harness" --variant "$variant" --seed "$seed" --samples "$samples" \
-  --step-at "$step_at" --poll-beats "$poll" --no-dump --trace "$trace" > "$log" 2>&1 || status=$?
+  --step-at "$step_at" --poll-beats "$poll" --no-dump --trace "$trace" "$@" > "$log" 2>&1 ||
+  status=$?
 seconds=$(($(date +%s) - start))
 
 reason=""
