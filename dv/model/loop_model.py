@@ -730,6 +730,11 @@ def advance_marks(sim, until, checkpoints, result):
             error = differential_error(sim.estimator.coef, sim.ideal)
             result["modes"].append((mark, mode_errors(error, 4), mode_errors(error, 8),
                                     sim.estimator.exponent().copy()))
+            row = result["modes"][-1]
+            sets = (("gain", row[1]), ("skew", row[2]))[:sim.types - 1]
+            print(f"  modes after {power_text(mark)} samples, rms over seeds: " + "; ".join(
+                f"{name} " + ", ".join(f"{mode} {value:.0f}" for mode, value in modes.items())
+                for name, modes in sets), flush=True)
         if mark in checkpoints and not any(c["mark"] == mark for c in result["checkpoints"]):
             point = checkpoint(sim)
             point["mark"] = mark
