@@ -92,7 +92,7 @@ class LoopConfig:
 
     def __init__(self, acq=(12, 12, 13), track=(20, 20, 20), dwell=(16, 256, 512), n_lock=16,
                  bound=4, alternation=16, runaway=8, change_length=1024, change_bound=176,
-                 deadband=(2048, 2048), alpha=()):
+                 deadband=(2048, 2048), alpha=((1, 1), (1, 2), (-1, 4))):
         self.acq = np.array(acq, dtype=np.int64)
         self.track = np.array(track, dtype=np.int64)
         self.dwell = np.array(dwell, dtype=np.int64)
