@@ -311,69 +311,121 @@ Loop settings
 ~~~~~~~~~~~~~
 
 The reset values of the loop words come from the NumPy loop model
-(``dv/model/loop_model.py``, ``make loop-model``), which runs the estimator
-rules at beat level on the test multitone of the requirements (16 tones from
-0.05 to 0.45 fs at -6 dBFS composite peak, 0.5 LSB of noise) at the worst
-mismatch corners with mixed signs, eight seeds at a time. The table is its
-run at the reset values, 2^28 samples per seed, with a step of +0.5% gain and
-+0.3% Ts of skew on sub-converter 2 after 2^27 samples in a copy of each run.
+(``dv/model/loop_model.py``, ``make loop-model``). It runs the estimator rules
+at beat level, with the datapath's integer arithmetic, on the test multitone
+of the requirements (16 tones from 0.05 to 0.45 fs at -6 dBFS composite peak,
+0.5 LSB of noise) at the worst mismatch corners with mixed signs, eight seeds
+at a time. The tones are detuned by 0.1 to 0.4 of a bin while the loops run.
+At a checkpoint the model holds the coefficients, puts the tones on bins and
+measures 16 consecutive records, so every figure below comes as the first
+record alone and as the coherent average of the 16, which is what the
+specification holds to -66 dBc. The model also splits the error of the gain
+and skew sets into modes (s_1 to s_3 against s_0, the alternating fs/4 mode
+and the two half-rate modes), which is how we found the slow mode of the
+second design.
+
+The table gives the reset values, with ``ALPHA_CFG`` at 2^-1 + 2^-2 - 2^-4,
+on 8 GOS seeds. Lock and the early gears come from a run to 2^26 samples,
+which follows the same trajectory as the long run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure, median and worst of 8 seeds
-     - GOS
-     - GO
+   * - Figure, median and worst of 8 GOS seeds
+     - Value
    * - first lock, samples (limit 2^21 = 2,097,152)
-     - offset 602,720 and 616,336, gain 1,096,568 and 1,433,440, skew
-       819,512 and 1,262,576
-     - offset 575,672 and 591,184, gain 1,081,800 and 1,303,088
+     - offset 604,840 and 609,456, gain 1,058,656 and 1,207,216, skew
+       414,848 and 826,896
    * - error at lock
-     - offset 1.3 and 4.4 LSB, gain 1.4% and 3.2%, skew 0.73% and 1.7% Ts
-     - offset 1.4 and 4.4 LSB, gain 1.4% and 3.4%
-   * - rms error at gear 0, 3 and the last gear reached
-     - gain 1.15%, 0.11%, 0.024% (gear 7), skew 0.62%, 0.098%, 0.025% Ts
-       (gear 6)
-     - gain 1.21%, 0.12%, 0.021% (gear 7)
-   * - error after 2^28 samples
-     - offset 0.03 and 0.14 LSB, gain 140 and 553 ppm, skew 73 and 466 ppm
+     - offset 1.2 and 3.4 LSB, gain 1.5% and 2.9%, skew 0.74% and 1.7% Ts
+   * - rms error while in a gear (2^26 samples)
+     - offset 1.48 LSB in gear 0, 0.51 in gear 4, 0.07 in gear 8 (the
+       tracking gear). Gain 1.13% in gear 0, 0.14% in gear 3, 0.051% in gear
+       5. Skew 0.42% Ts in gear 0, 0.056% in gear 2, 0.019% in gear 4
+   * - rms and worst error after 2^28 samples (gain and skew in gear 7)
+     - offset 0.05 and 0.13 LSB, gain 241 and 530 ppm, skew 94 and 212 ppm
        Ts
-     - offset 0.02 and 0.07 LSB, gain 126 and 716 ppm
-   * - image spur after 2^28 samples (target -66 dBc in GOS)
-     - -64.8 and -59.4 dBc, missed
-     - -70.4 and -65.4 dBc
-   * - offset spur after 2^28 samples
-     - -71.6 and -69.1 dBc
-     - -78.8 and -75.6 dBc
-   * - drops after 2^27 samples, runaways
-     - 0, 0
-     - 0, 0
-   * - re-convergence after the step change
-     - gain: 6 of 8 seeds not back within twice the settled residual 2^27
-       samples after the step. Skew: 1 of 8 not back
-     - gain: 8 of 8 not back
+   * - image spur after 2^28 samples, one record and 16 averaged
+     - -66.3 and -64.4 dBc, -69.4 and -65.7 dBc
+   * - offset spur after 2^28 samples, one record and 16 averaged
+     - -73.6 and -69.1 dBc, -74.5 and -69.7 dBc
+   * - spurs without mismatch at identity, one record and 16 averaged
+     - image -71.0 and -67.9 dBc, -82.8 and -80.6 dBc; offset below -87 dBc
    * - false drops per hour at the tracking gear
-     - offset 1.8e-5 (net movement spread 25.6 steps against E = 176).
-       Gain and skew not computed, because they had not reached the top
-       gear
-     - offset 1.7e-16
+     - offset 5e-4 (net movement spread 27.6 steps against E = 176), gain
+       and skew not yet in their tracking gear after 2^26 samples
 
-We chose the dwells on short runs. D = 16/160/320 gave a worst image spur of
--54.5 dBc on 4 seeds and D = 16/256/1023 -63.8 dBc on 2 seeds, against -60.7
-dBc for the same two seeds at the reset values. An acquisition exponent of 12
-for skew ran away once in 8 seeds, and 13 never did in 16. A lock block of 32
-locked the gain within 2^21 samples on only 3 of 8 seeds, and 16 on all.
+The gears reach their tracking exponent after D (2^G - 1) steps, with G the
+number of gears between the acquisition and tracking exponents, and one step
+per window of about 291 beats. That is about 2^24.2 samples for offset (D =
+16), and about 2^28.2 for gain (D = 256, 8 gears) and skew (D = 512, 7
+gears). Both sit at about 1.25 / (k μ) windows per gear at the acquisition
+step, and the last gear then has about three of its own time constants
+before the figure after 2^30 samples for gain, and more for skew, whose
+slope is about three times higher. A skew dwell of 256 reached the tracking
+gear a factor of two earlier and gave the same median, but one seed in 8
+geared down onto 434 ppm Ts of skew error and read -62.7 dBc after 2^28
+samples, so we kept 512.
 
-The model points at three limits of the rules, which are listed as known
-issues. The change block cannot see a 0.5% gain step: at that error the gain
+.. list-table::
+   :header-rows: 1
+
+   * - Variant after 2^28 samples, 8 GOS seeds
+     - Image spur, 16 averaged, worst and median
+     - Offset spur, 16 averaged, worst and median
+     - Skew error, rms and worst
+   * - alpha 0
+     - -63.8 and -66.7 dBc
+     - -68.4 and -75.9 dBc
+     - 147 and 318 ppm Ts
+   * - alpha 0, gain errors forced to zero once the gain loop has locked
+     - -60.9 and -65.7 dBc
+     - -68.6 and -73.4 dBc
+     - 142 and 370 ppm Ts
+   * - alpha 0.6875 (the reset values)
+     - -65.7 and -69.4 dBc
+     - -69.7 and -74.5 dBc
+     - 94 and 212 ppm Ts
+   * - alpha 0.6875, skew D = 256
+     - -62.7 and -69.5 dBc
+     - -69.7 and -73.3 dBc
+     - 142 and 434 ppm Ts
+
+The alpha that cancels the gain leak is the mean gap over twice the mean
+level of the output. It is 0.708 on the test multitone (0.61 to 0.79 per
+seed) and 0.710 on band-limited noise over 0.05 to 0.45 fs, and 0.6875 is
+the nearest three-term value below it. The ratio follows the spectrum: it is
+0.48 for noise over 0.05 to 0.25 fs and 0.88 over 0.25 to 0.45 fs, and an
+alpha of more than twice the ratio leaves a larger leak than none, so
+software that expects narrowband traffic low in the band should lower
+``ALPHA_CFG``. Forcing the gain errors to zero after the gain lock changed
+the skew residual after 2^28 samples very little (142 against 147 ppm Ts),
+so once the gains have locked the leak is a small share of the skew
+residual. Alpha pays off before and around lock, while the gains are still
+1% to 3% off: the skew set locks in half the time and reaches the later
+gears with less error.
+
+Tones on bins of the record while the loops run (review item SR-1) stall
+the loops. After 2^25 samples with coherent tones, the gain modes sat at 1%
+to 1.8% and the skew modes at 0.4% to 0.7% Ts from 2^22 samples on, and the
+averaged image spur read -36.0 dBc worst and -38.3 dBc median, against -56.3
+and -64.6 dBc for the same seeds with detuned tones.
+
+What limits the figure now is the wander of every loop at its step. Gain and
+skew are still one gear short of their tracking exponent after 2^28 samples,
+and the worst seeds then carry a pair-mode skew error or a gain error of
+400 to 500 ppm. The offset loop has been at its finest step (one raw unit,
+1/512 LSB) since about 2^24 samples, and it still wanders by about 0.05 LSB
+rms. A pattern of 0.2 LSB over the four offsets reads about -63 dBc against
+the test multitone, so the offset spur of a single seed can come close to
+the target at any time, and the finer step that would help does not exist in
+the offset format.
+
+The change block still cannot see a 0.5% gain step: at that error the gain
 vote's bias gives a net movement of about 82 against a spread of 32 over
 1,024 steps, under E = 176, so the loop follows at its tracking step with a
-time constant of about 1.5e8 samples. The skew set has a slow mode because
-s_0 takes no decision: when s_1 to s_3 move together against s_0, only the
-decisions of sub-converters 1 and 3 pull them back, with slopes of 36 and 17
-against 58 for one coefficient alone, and this mode sets the worst GOS seeds.
-Finally, a common gain error pushes the skew decisions (a slope of -27 on
-s_1 for 2^-10 of gain), which is why skew acquires at 2^-13.
+time constant of about 1.5e8 samples. Alpha and the s_0 decision do not
+change this, and the re-convergence run was not repeated with them.
 
 Health monitor
 --------------
