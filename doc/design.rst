@@ -405,6 +405,14 @@ residual. Alpha pays off before and around lock, while the gains are still
 1% to 3% off: the skew set locks in half the time and reaches the later
 gears with less error.
 
+The decision of s_0 settles the skew set's slow mode (s_1 to s_3 against
+s_0). With s_0 pinned as in the second design, and alpha in both runs, the
+rms of that mode over the 8 seeds fell only from 4,321 ppm Ts after 2^22
+samples to 1,338 after 2^26, and the averaged image spur after 2^26 samples
+read -48.4 dBc worst and -63.6 dBc median. With s_0 deciding the same mode
+fell from 1,248 to 117 ppm Ts, and the spur read -63.3 and -66.0 dBc. The
+fs/4 and half-rate modes settle at about the same rate in both runs.
+
 Tones on bins of the record while the loops run (review item SR-1) stall
 the loops. After 2^25 samples with coherent tones, the gain modes sat at 1%
 to 1.8% and the skew modes at 0.4% to 0.7% Ts from 2^22 samples on, and the
