@@ -411,7 +411,8 @@ rms of that mode over the 8 seeds fell only from 4,321 ppm Ts after 2^22
 samples to 1,338 after 2^26, and the averaged image spur after 2^26 samples
 read -48.4 dBc worst and -63.6 dBc median. With s_0 deciding the same mode
 fell from 1,248 to 117 ppm Ts, and the spur read -63.3 and -66.0 dBc. The
-fs/4 and half-rate modes settle at about the same rate in both runs.
+half-rate modes gain too (250 against 1,383 ppm Ts after 2^26 samples),
+because with s_0 pinned they mix with the slow mode.
 
 Tones on bins of the record while the loops run (review item SR-1) stall
 the loops. After 2^25 samples with coherent tones, the gain modes sat at 1%
