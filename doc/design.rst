@@ -428,7 +428,13 @@ and the worst seeds then carry a pair-mode skew error or a gain error of
 rms. A pattern of 0.2 LSB over the four offsets reads about -63 dBc against
 the test multitone, so the offset spur of a single seed can come close to
 the target at any time, and the finer step that would help does not exist in
-the offset format.
+the offset format. The top level shows the same limit more strongly. After
+2^30 samples (``make spurs SPUR_SEEDS=8``) every averaged image spur of the 8
+GOS seeds was at or below -66.9 dBc, but the offsets wandered by 0.085 LSB
+rms, and one seed with a pattern of -0.25, +0.19, -0.10 and +0.09 LSB read
+-61.3 dBc at fs/4. Holding the offsets closer needs fewer steps near
+equilibrium (a dead zone on the window sum, for example) rather than other
+reset values.
 
 The change block still cannot see a 0.5% gain step: at that error the gain
 vote's bias gives a net movement of about 82 against a spread of 32 over
