@@ -403,7 +403,10 @@ the skew residual after 2^28 samples very little (142 against 147 ppm Ts),
 so once the gains have locked the leak is a small share of the skew
 residual. Alpha pays off before and around lock, while the gains are still
 1% to 3% off: the skew set locks in half the time and reaches the later
-gears with less error.
+gears with less error. On band-limited noise (64 tones over 0.05 to 0.45
+fs at -21 dBFS rms) it helps in the same way: after 2^24 samples the skew
+set's error summed over its modes was 986 ppm Ts rms with alpha and 1,422
+without.
 
 The decision of s_0 settles the skew set's slow mode (s_1 to s_3 against
 s_0). With s_0 pinned as in the second design, and alpha in both runs, the
