@@ -435,9 +435,13 @@ the offset format. The top level shows the same limit more strongly. After
 2^30 samples (``make spurs SPUR_SEEDS=8``) every averaged image spur of the 8
 GOS seeds was at or below -66.9 dBc, but the offsets wandered by 0.085 LSB
 rms, and one seed with a pattern of -0.25, +0.19, -0.10 and +0.09 LSB read
--61.3 dBc at fs/4. Holding the offsets closer needs fewer steps near
-equilibrium (a dead zone on the window sum, for example) rather than other
-reset values.
+-61.3 dBc at fs/4. GO holds its offsets far closer (averaged offset spurs of
+-78.7 and -83.8 dBc on its first two seeds after 2^28 samples). Without the
+skew term, y = g x - o sits on a lattice of steps of g, and the sign vote
+jumps where a lattice point crosses zero, which pins o. In GOS the skew term
+smears that lattice and the vote's slope falls to the signal's density near
+zero. Holding the GOS offsets closer needs fewer steps near equilibrium (a
+dead zone on the window sum, for example) rather than other reset values.
 
 The change block still cannot see a 0.5% gain step: at that error the gain
 vote's bias gives a net movement of about 82 against a spread of 32 over
