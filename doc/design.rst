@@ -349,6 +349,10 @@ which follows the same trajectory as the long run.
      - -66.3 and -64.4 dBc, -69.4 and -65.7 dBc
    * - offset spur after 2^28 samples, one record and 16 averaged
      - -73.6 and -69.1 dBc, -74.5 and -69.7 dBc
+   * - spurs after 2^30 samples
+     - not measured in the model: its run of 8 seeds to 2^30 samples takes
+       close to an hour of CPU and had not finished. The top level's figures
+       after 2^30 samples are given below
    * - spurs without mismatch at identity, one record and 16 averaged
      - image -71.0 and -67.9 dBc, -82.8 and -80.6 dBc; offset below -87 dBc
    * - false drops per hour at the tracking gear
