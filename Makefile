@@ -329,12 +329,14 @@ equiv-%: $(BUILD)/synth/%/tmr.txt
 	  if [ $$status = 0 ]; then echo "equiv-$*: $(EQ_NETLIST) netlist equal to the RTL"; \
 	  else echo "equiv-$*: $(EQ_NETLIST) netlist not proved (exit $$status)"; exit 1; fi
 
-# One mutant of dv/mutants/mutants.tsv, applied to a copy of rtl/ and dv/ and run against its test
+# One mutant of dv/mutants/mutants.tsv, applied to a copy of rtl/ and dv/ and run against its test.
+# The copy must build as every shipped top, Elbeuf-TIADC's variants and the channelizer.
 mutant:
 	@test -n "$(ID)" || { echo "usage: make mutant ID=<id>"; exit 2; }
 	@python3 dv/mutants/mutants.py apply $(ID) $(BUILD)/mutants/$(ID)
 	@cd $(BUILD)/mutants/$(ID) && for v in $(VARIANTS); do \
-	  slang -q -f rtl/elb_tiadc_$$v.f $(MACRO_MODELS) --top elb_tiadc_$$v || { echo "$(ID) does not build"; exit 3; }; done
+	  slang -q -f rtl/elb_tiadc_$$v.f $(MACRO_MODELS) --top elb_tiadc_$$v || { echo "$(ID) does not build"; exit 3; }; done; \
+	  slang -q -f $(CHAN_FILELIST) $(MACRO_MODELS) --top $(CHAN_TOP) || { echo "$(ID) does not build"; exit 3; }
 	@if [ -f $(BUILD)/mutants/$(ID)/equiv.txt ]; then $(MAKE) --no-print-directory mutant-equiv ID=$(ID); exit $$?; fi; \
 	cd $(BUILD)/mutants/$(ID) && status=0 && python3 $(CURDIR)/dv/run_tests.py run --out result --jobs 1 \
 	  --timeout $(TEST_TIMEOUT) $(SIM_TEST_OPTIONS) --bench "$$(cat bench.txt)" \

@@ -4,7 +4,8 @@ lines with shuf from a seeded byte stream, half of them in control logic (outsid
 or by a name pattern when none are given), gives each the first fault of a fixed operator list that fits (starting at a place
 set by the row number) and appends the rows to the table. `apply` copies the sources into a
 folder with one row's fault applied and writes that row's catching test as a one-line list. The
-test column reads '<bench> <test> <variant> <seed> [plusargs]', where bench is top or a unit folder,
+test column reads '<bench> <test> <variant> <seed> [plusargs]', where bench is top, chan (the
+channelizer's top-level bench) or a unit folder,
 or 'equiv <unit> [whole <variant>...]' for a row that no test can kill, whose unit is then proved
 equal by eqy, or in one piece per variant by Yosys's equiv passes."""
 import argparse
@@ -115,9 +116,12 @@ def draw(args):
     data = [c for c in pool if not is_control(c)]
     half = args.count // 2
     picked = shuffled(control, args.seed, half) + shuffled(data, args.seed, args.count - half)
-    for entry in picked:
+    first = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    # Another branch may hold the ids in between, so a draw can start further on
+    first = max(first, args.first or 0)
+    for offset, entry in enumerate(picked):
         path, number = entry.rsplit(":", 1)
-        index = max((int(row["id"][1:]) for row in rows), default=0) + 1
+        index = first + offset
         old = Path(path).read_text().splitlines()[int(number) - 1]
         kind, new = mutate(old, index)
         rows.append({"id": f"M{index:03d}", "file": path, "line": number, "kind": kind,
@@ -161,6 +165,8 @@ def apply(args):
         return 0
     if bench == "top":
         spec = "top,tb_elb_tiadc,dv/tb/tb.f,mutant.list"
+    elif bench == "chan":
+        spec = "chan,tb_elb_chan,dv/chan/tb/tb.f,mutant.list"
     else:
         unit = Path("dv/unit") / bench
         spec = f"{bench},{(unit / 'top.txt').read_text().strip()},{unit / 'files.f'},mutant.list"
@@ -185,6 +191,7 @@ def main():
     draw_parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--first", type=int, help="number of the first new row, if above the table's last")
     draw_parser.add_argument("--data", action="append",
                              help="a sample datapath file; lines elsewhere count as control logic")
     draw_parser.add_argument("files", nargs="+")
