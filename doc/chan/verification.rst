@@ -266,6 +266,117 @@ the specification, and the 32 cycles stated beside it cannot be met under that
 rule. A sweep of five further seeds of every other test (90 runs, not in the
 lists) passed in the simulator.
 
+Mutants
+-------
+
+The channelizer has 16 rows in the repository's mutant table
+(``dv/mutants/mutants.tsv``), M067 to M069 and M071 to M083. They were drawn
+by the table's script over the lines of the units, 8 in the filter bank, the
+FFT and the post stage and 8 in the control units, and each names one test of
+the lists above, chosen for the behaviour that its line serves. ``make mutant
+ID=<id>`` writes the fault into a copy of the sources, checks that the copy
+still builds as every shipped top, and runs the test in the simulator, where
+it must fail. M070 changed a value of the registers' counter enumeration into
+one already used, which does not compile, so it left the table and M083 was
+drawn in its place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Half
+     - Test
+     - Caught by
+   * - M067
+     - registers
+     - control
+     - ``chan_regs`` 151
+     - read data of a gain word
+   * - M068
+     - corner turn
+     - control
+     - ``chan_noise_ready`` 41
+     - corner-turn checker
+   * - M069
+     - corner turn
+     - control
+     - ``chan_ready_stalls`` 51
+     - corner-turn checker
+   * - M071
+     - corner turn
+     - control
+     - ``chan_mask_gain`` 122
+     - scoreboard, beat data
+   * - M072
+     - output port
+     - control
+     - ``chan_ready_stalls`` 51
+     - group dropped on the ready port
+   * - M073
+     - ingress
+     - control
+     - ``chan_block_len`` 91
+     - ingress checker
+   * - M074
+     - ingress
+     - control
+     - ``chan_align_errors`` 71
+     - ingress checker
+   * - M075
+     - FFT rotation
+     - datapath
+     - ``chan_impulse`` 31
+     - post-stage checker
+   * - M076
+     - FFT
+     - datapath
+     - ``chan_multitone_gaps`` 21
+     - top-level checker
+   * - M077
+     - post stage
+     - datapath
+     - ``chan_tone_offset`` 12
+     - scoreboard, beat data
+   * - M078
+     - post stage
+     - datapath
+     - ``chan_mask_gain`` 121
+     - scoreboard, beat data
+   * - M079
+     - FFT
+     - datapath
+     - ``chan_smoke`` 1
+     - scoreboard, beat data
+   * - M080
+     - FFT
+     - datapath
+     - ``chan_upset_tmr`` 161
+     - ``UPSETS`` count
+   * - M081
+     - post stage
+     - datapath
+     - ``chan_tone_centre`` 11
+     - post-stage checker
+   * - M082
+     - FFT rotation
+     - datapath
+     - ``chan_input_stop`` 61
+     - FFT checker
+   * - M083
+     - corner turn
+     - control
+     - ``chan_mask_gain`` 121
+     - scoreboard, beat data
+
+Every row was killed by its own test, and none is proved equivalent or
+waived. Note that M078 and M083 change nothing while all channels carry the
+same gain and every channel is enabled (M078 gives channel 31's lane the gain
+and mask bit of channel 17, and M083 starts the read at the lowest disabled
+channel), which is why they name ``chan_mask_gain``. M080 breaks the upset-cycle count of the FFT only for two
+of its tag registers, so only ``chan_upset_tmr`` sees it, through
+``UPSETS``. Each of the named tests passes on the unchanged RTL.
+
 Not covered
 -----------
 
