@@ -131,8 +131,9 @@ module elb_chan_ingress_chk
   a_beat_is_handshake :
   assert property (@(posedge clk) ingress_pfb_beat_valid == accept);
 
+  // Only an accepted beat is used, and tdata may be unknown while tvalid is low
   a_beat_data_passes :
-  assert property (@(posedge clk) ingress_pfb_beat_data == s_axis_tdata);
+  assert property (@(posedge clk) accept |-> ingress_pfb_beat_data == s_axis_tdata);
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!active) !$isunknown(
