@@ -123,14 +123,14 @@ Second review
      - Severity
      - Fix
      - Covered by
-   * - SR-1
+   * - SE-1
      - One reset synchronizer per domain: an upset in its output flop clears
        all three copies of every protected word at once.
      - high
      - Three reset synchronizers per domain, one per copy, each its own
        instance. Crossing flags are triplicated and voted.
      - ``upset_reset_sync``
-   * - SR-2
+   * - SE-2
      - A short ``sys_rst_n`` during a bridge write clears the payload while the
        converter end still acts on the request, and a restarted tag lets the
        old acknowledge complete a new access.
@@ -140,14 +140,14 @@ Second review
        old one has ended.
      - ``regs_sys_reset`` (a short system reset during a converter-side
        write) and ``reset_sys_apb``
-   * - SR-3
+   * - SE-3
      - Two events of one kind in adjacent cycles flip the event toggle twice
        between mailbox copies, so no alarm is raised.
      - medium
      - A pending bit per event, and at most one toggle flip per
        acknowledged copy.
      - ``regs_alarms`` (two to four events in adjacent cycles)
-   * - SR-4
+   * - SE-4
      - Clipping bursts of 100 beats in 1,500 leave the loops ungated for
        most of the time, so coefficients wander about 12 steps in 2^20
        samples.
@@ -155,7 +155,7 @@ Second review
      - A leaky over-range counter holds the gate while it is not empty. The
        rule is in the specification.
      - ``mon_ovr_bursts`` and ``robust_ovr_bursts``
-   * - SR-5
+   * - SE-5
      - A snapshot written over APB can hold a gain of 1.5, which a later
        recovery copies into the coefficient.
      - medium
@@ -533,8 +533,10 @@ Channelizer plan review
 
 The channelizer that follows this block was reviewed before its design, by a
 reviewer who had no part in its plan and had only the requirements and the
-plan. One finding changes this block, and its row is kept here. The
-channelizer's own rows belong to its documents.
+plan. One finding (CR-3) changes Elbeuf-TIADC as well as the channelizer. The
+reviewer also checked the split formula, the (-1)^(cm) sign, the A/2 scaling,
+the 128 filter multipliers, the bank and address scheme of the corner turn,
+the macro sizing and the port load, and found them sound.
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +547,28 @@ channelizer's own rows belong to its documents.
      - Severity
      - Fix
      - Covered by
+   * - CR-1
+     - The commutator reads the samples backwards in time, so each channel is
+       the inverse transform over the branches. A forward FFT gives channel
+       -c, the conjugate: a tone at 105 MHz comes out of channel 5 at
+       -4.96 MHz, while a centre tone still reads A/2.
+     - high
+     - The post stage negates Q, so a tone at c x 20 MHz + d comes out at +d.
+       The specification states the orientation.
+     - ``chan_tone_offset`` (an off-centre tone on every channel, its
+       rotation checked from the output phase as well as against the model)
+       and ``make chan-float`` (every channel's passband fit at +d)
+   * - CR-2
+     - Reorder buffers that move only on accepted beats hold a group's last
+       frame until the next input beat, so after a lock loss upstream the
+       group leaves 300 cycles late or never.
+     - high
+     - Only the history and the filter's frame formation move on accepted
+       beats. Every later stage drains on its own valid and tags in a fixed
+       number of cycles.
+     - ``chan_input_stop`` (the input stops right after a group, which still
+       leaves) and ``chan_multitone_gaps`` (random input gaps), with the
+       latency checked on every group of every test
    * - CR-3
      - A lock loss or a dropped block removes 256 or more beats, yet the next
        ``tuser`` comes at exactly the expected count, so a consumer that
@@ -566,3 +590,23 @@ channelizer's own rows belong to its documents.
        blocks through two losses of lock and through a reset of each domain,
        and check that no group the channelizer sends splices two runs of
        converter beats (Channelizer verification, chained test)
+   * - CR-4
+     - The 16-bit output's rounding alone is only 4.9 dB under the input's
+       quantization noise in a channel, so a 10 dB target on the whole chain
+       cannot be met.
+     - medium
+     - The 10 dB target applies to the noise added ahead of the final
+       rounding, and the final rounding is stated as a property of the output
+       format. The gain is 4.12, so weak channels can be raised.
+     - ``make chan-float`` (arithmetic noise per channel against the
+       floating-point model, and the final rounding's figure)
+   * - CR-5
+     - y_p = sum h[p + 64k] x[32m - p - 64k] reaches two beats past a 16-beat
+       history, so a model written from the formula and an RTL built on the
+       history disagree.
+     - medium
+     - y_p = sum h[p + 64k] x[32m + 31 - p - 64k], so branch p reads lane
+       (15 - p) mod 16 from the frame's own 16 beats. The constant phase
+       exp(j 2 pi c 31 / 64) this leaves is stated.
+     - ``chan_impulse`` (an impulse through every branch), and the
+       scoreboard's comparison with the model in every test

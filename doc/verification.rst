@@ -197,7 +197,7 @@ without failing the target.
      - ``upset_tmr_all``, ``upset_reset_sync``, ``upset_sync_copies``
      - one bit of one copy of every protected register, of each reset
        synchronizer and of each crossing synchronizer, with an unchanged
-       stream and register reads (DR-11, SR-1)
+       stream and register reads (DR-11, SE-1)
    * - registers
      - ``regs_reset_values``, ``regs_map_scan``, ``regs_rw_random``,
        ``regs_clamps``
@@ -338,7 +338,7 @@ without failing the target.
        ``mon_clip_bursts``
      - each gating condition raises its alarm within 4,096 cycles and keeps
        the gate up while it lasts, including over-range at exactly 1 in 16 and
-       bursts of 100 beats in every 1,500 (DR-6, SR-4, LR-7)
+       bursts of 100 beats in every 1,500 (DR-6, SE-4, LR-7)
    * - 
      - ``mon_multitone_clean``, ``mon_level_edge``
      - no false gate on the worst-case multitone, and a level exactly at the
@@ -357,7 +357,7 @@ without failing the target.
      - ``scrub_single``, ``scrub_three_way``, ``scrub_count_clear``
      - one upset in any copy of any word is repaired within 256 cycles and
        counted once, three-way recoveries restore the specified values
-       (SR-5, LR-6)
+       (SE-5, LR-6)
    * - 
      - ``scrub_own_state``, ``scrub_collide_*``, ``scrub_adc_reset``
      - upsets in the scrubber itself, rewrites meeting APB writes, steps and
