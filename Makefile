@@ -405,12 +405,13 @@ mutants mutant-proofs:
 	  END { print killed + 0 " mutants killed, " proved + 0 " proved equivalent, " bad + 0 " not killed"; \
 	  exit bad > 0 || killed + proved == 0 }' $(BUILD)/mutants/summary-$@.txt
 
-# CI: lint, elab, both halves of the tests, coverage, mutants and formal. Two chains run side by
+# CI: lint, elab, both halves of the tests, the channelizer's unit bench and floating-point
+# measurements, coverage, mutants and formal. Two chains run side by
 # side: the Verilator builds and runs, then coverage, on one, and the simulator's steps on the
 # other. Each step's log goes to build/ci/, and the logs and the wall time of every step are
 # printed at the end. Any failed step fails CI.
 CI_DIR := $(BUILD)/ci
-CI_STEPS := lint elab test-sim test-verilator test coverage mutants formal
+CI_STEPS := lint elab test-sim chan-unit chan-float test-verilator test coverage mutants formal
 
 define ci_step
 start=$$(date +%s); status=0; \
@@ -423,7 +424,7 @@ ci:
 	@begin=$$(date +%s); \
 	{ $(call ci_step,test-verilator); $(call ci_step,coverage); } & \
 	{ $(call ci_step,lint); $(call ci_step,elab); $(call ci_step,test-sim); \
-	  $(call ci_step,mutants); $(call ci_step,formal); } & \
+	  $(call ci_step,chan-unit); $(call ci_step,chan-float); $(call ci_step,mutants); $(call ci_step,formal); } & \
 	wait; \
 	start=$$(date +%s); status=0; \
 	$(RUN_TESTS) summary $(TEST_SIM_DIR) $(TEST_VERILATOR_DIR) > $(CI_DIR)/test.log 2>&1 || status=$$?; \
