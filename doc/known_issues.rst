@@ -1,11 +1,12 @@
 Known issues
 ============
 
-Every line of the test lists passes, so ``dv/tests/known_issues.list`` is
-empty. The items below are targets that are missed, checks that are not run
-yet, weaknesses found by review, by a test or by the loop model that are
-accepted for now, and the places where the design departs from the
-requirements. Each has its reason.
+The lists of failing tests that do not fail CI are ``dv/tests/known_issues.list``
+(empty) and ``dv/chan/tests/known_issues.list`` (one line). The items below are
+targets that are missed, checks that are not run yet, weaknesses found by
+review, by a test or by the loop model that are accepted for now, and the
+places where the design departs from the requirements. Each has its reason.
+The channelizer's items are in their own section at the end.
 
 Targets missed
 --------------
@@ -16,24 +17,19 @@ Targets missed
    * - Target
      - Result and reason
    * - interleaving spurs at or below -66 dBc (GOS) after convergence
-     - missed after two attempts. The first release geared down on passing
-       balance blocks and left image spurs of -53 dBc. This release gears
-       down on a dwell schedule, detects changes over 1,024-step blocks,
-       centres the gain and skew sets and votes skew on magnitude sums. After
-       2^28 samples the top level meets the target on 3 of 8 GOS seeds, with
-       a worst image spur of -60.9 dBc (median -65.1 dBc) and a worst offset
-       spur of -64.7 dBc (``make spurs SPUR_SEEDS=8``), and the loop model
-       gives a worst image spur of -59.4 dBc
-       (median -64.8 dBc) over 8 seeds (``make loop-model``). Two sets of
-       dwells were tried in the model besides the reset values (16/160/320
-       gave -54.5 dBc worst on 4 seeds, 16/256/1023 gave -63.8 dBc on 2). The
-       model shows what limits it: the skew set has a slow mode because s_0
-       takes no decision (when s_1 to s_3 move together against s_0 only the
-       decisions of sub-converters 1 and 3 pull them back), gain and skew
-       have not reached their tracking gear after 2^28 samples, and a single
-       record's noise floor at the image bins is already -69.5 to -71.7 dBc.
-       Meeting the target needs a change of the skew decision or of the
-       reference rule for s_0, not of the defaults.
+     - missed on 1 of 8 seeds, after three designs. The third design lets
+       s_0 take its own skew decision, drops boundary parts whole, cancels
+       the gain-to-skew leak with ``ALPHA_CFG`` (0.6875 from the loop model)
+       and takes the figure after 2^30 samples, averaged over 16 held
+       records. At the top level 7 of 8 GOS seeds meet -66 dBc. Every
+       averaged image spur is at or below -66.9 dBc (median -70.5 dBc), but
+       seed 7 ends with an offset spur of -61.3 dBc at fs/2, from offsets
+       that sit 0.10 to 0.25 LSB off (``make spurs SPUR_SEEDS=8``). The
+       offset loop already runs at its finest step there, so no reset value
+       removes its wander. The top level wanders 0.085 LSB rms where the loop
+       model wanders 0.054 LSB, and the cause of the difference is not found.
+       A dead zone on the offset window sum is the next change to try. The
+       first design left image spurs of -53 dBc and the second -60.9 dBc.
    * - re-convergence within 2^27 samples after a step change of the
        mismatch
      - missed for gain. A +0.5% gain step after settling is under what the
@@ -44,6 +40,11 @@ Targets missed
        SPUR_SEEDS=4``). A +0.3% Ts skew step dropped one gear and came back
        on all 4 GOS seeds, in 9 to 55 ms. In the loop model 6 of 8 GOS seeds
        and 8 of 8 GO seeds were not back 2^27 samples after a gain step.
+       With the third design ``make reconverge`` finished only GOS seeds 1
+       and 2: skew came back in 24.4 and 34.3 ms and gain did not come back.
+       These figures are from the estimator before its last timing change,
+       which moves the common step by one edge and gave identical spur
+       figures on 8 seeds.
 
 Checks not run
 --------------
@@ -98,10 +99,13 @@ Checks not run
        these writes cannot be seen at the ports, so the same-edge outcome
        is met without being confirmed.
    * - the convergence runs of the class testbench
-     - ``make converge`` (the class testbench in Verilator) was not run after
-       the estimator redesign. The lock times in the README come from ``make
-       spurs`` on 8 seeds per variant, and the CI test ``lms_converge``
-       checks lock within 2^21 samples on two seeds per variant.
+     - ``make converge`` (the class testbench in Verilator) was not run for
+       the third design, because its build could not finish on the loaded
+       machine. The same 8 ``perf_converge`` lines ran in the simulator
+       instead, and all lock within 2^21 samples (worst GOS offset 613,792,
+       gain 1,299,424, skew 977,520 samples; GO offset 593,392, gain
+       1,090,400). The lock times in the README come from ``make spurs``, and
+       the CI test ``lms_converge`` checks lock on two seeds per variant.
    * - CI time
      - close to the aim of half an hour, so a busier machine misses it. The
        last ``.ci/run`` in a clean clone took 29.1 minutes on 8 cores, and
@@ -221,13 +225,24 @@ Departures from the requirements
      - 16 alternating steps in a row almost never happen near convergence,
        so lock within 2^21 samples would be rare (review DR-2). The
        alternation rule is kept as the first way in.
-   * - the spur target is measured after 2^28 samples, not at lock
+   * - the spur target is measured after 2^30 samples, not at lock, and on
+       the average of 16 coherent records taken with the loops held
      - even an ideal estimator leaves spurs near -64.5 dBc after 2^26
-       samples, so the figure is taken once the loops have settled (review
-       ER-2).
-   * - g_0 and s_0 of the reference sub-converter move by common centring
-       steps
+       samples, and the ideal step schedule reaches the tracking gear after
+       about 2^27.7 samples, so the figure is taken once the loops have
+       settled (reviews ER-2 and SR-3). One record of the test multitone
+       already reads -69.5 to -71.7 dBc at the image bins from noise and
+       quantization, so a true -66 dBc spur reads up to -62 dBc. Averaging
+       16 records lowers the noise in each bin by 12 dB and leaves every spur
+       as it is (review SR-5). The single-record figure and the figure after
+       2^28 samples are reported beside it, and the target stays -66 dBc.
+   * - the skew reference is the set's mean, not sub-converter 0, and g_0
+       moves by common centring steps
      - without centring, mismatches at the corners of the requirements need
        gains and skews outside their clamps (review DR-5). Centring moves all
        four coefficients of a type together, so the ratios to sub-converter
-       0 change by a small fraction of a step.
+       0 change by a small fraction of a step. s_0 takes its own skew
+       decision, because with s_0 pinned the mode in which s_1 to s_3 move
+       together settled three times slower and set the worst seeds of the
+       second design. The set's mean is held within the centring dead band,
+       which only delays the whole stream by a fraction of a sample.
