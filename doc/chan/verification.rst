@@ -325,12 +325,13 @@ the channelizer's lists only) gave the following.
      - 34 cycles
      - 34 cycles
 
-``chan_stall_budget`` loses one group at each of the 16 phases with a stall of
-31 or 32 cycles, and none with 30. Every one of those drops happens with all
-four slots held at the admission cycle, so the design follows the slot rule of
-the specification, and the 32 cycles stated beside it cannot be met under that
-rule. A sweep of five further seeds of every other test (100 runs, not in the
-lists) passed in the simulator.
+``chan_stall_budget`` keeps the plan's figure of 32 cycles of ``tready`` low.
+It loses one group at each of the 16 phases with a stall of 31 or 32 cycles,
+and none with 30. Every one of those drops happens with all four slots held
+at the admission cycle, so the design follows the slot rule of the
+specification, which states 30 cycles for that reason. A sweep of five further
+seeds of every other test (100 runs, not in the lists) passed in the
+simulator.
 
 Mutants
 -------
