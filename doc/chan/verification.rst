@@ -280,16 +280,15 @@ the groups that splice the two sides of a gap in both tests.
 
 The list is ``dv/chan/chain/chain.list``, two seeds of each test with the
 variant word ``gos``, and it runs in the simulator half of ``make test`` only
-(the Makefile gives the reason). A run takes 4 to 12 seconds. Every run ends
-with every check of the bench passed, yet all four fail on the bound checker
-assertion ``a_beat_data_passes`` of the channelizer's ingress, which compares
-the beat data handed to the filter with ``s_axis_tdata`` in every cycle. Elbeuf-TIADC
-leaves ``axis_tdata`` unknown while ``axis_tvalid`` is low before its first
-beat, as its specification allows, so the comparison is unknown and fails
-until that beat. Both tests are in the known-issue list until the assertion
-looks at accepted beats only. A sweep of 14 further seeds of
-``chain_sync_loss`` (block lengths 5 to 32, 1 to 3 blocks per frame) gave the
-same result.
+(the Makefile gives the reason). A run takes 4 to 12 seconds. The first runs
+failed on the bound checker assertion ``a_beat_data_passes`` of the
+channelizer's ingress, which compared the beat data handed to the filter with
+``s_axis_tdata`` in every cycle, while Elbeuf-TIADC leaves ``axis_tdata``
+unknown with ``axis_tvalid`` low before its first beat, as its specification
+allows. The assertion now looks at accepted beats only, and every check of
+the bench passes. A sweep of 14 further seeds of ``chain_sync_loss`` (block
+lengths 5 to 32, 1 to 3 blocks per frame) passed the bench's own checks
+before that change.
 
 Running
 -------
