@@ -110,14 +110,15 @@ module elb_chan_fft_rotate
           .LOW_W (SPLIT_LOW_W),
           .SHIFT (TWIDDLE_FRAC),
           .OUT_W (DATA_W),
-          .MIRROR(1'b0)
+          .MIRROR(1'b0),
+          .K0    (COS),
+          .K1    (-SIN)
       ) u_real (
           .clk          (clk),
           .enable       (stage_enable),
           .x0           (in_points[index].re),
-          .k0           (COS),
           .x1           (in_points[index].im),
-          .k1           (-SIN),
+          .alternate    (1'b0),
           .bypass       (pass_valid),
           .bypass_value (pass_points[index].re),
           .result       (rotated[index].re),
@@ -130,14 +131,15 @@ module elb_chan_fft_rotate
           .LOW_W (SPLIT_LOW_W),
           .SHIFT (TWIDDLE_FRAC),
           .OUT_W (DATA_W),
-          .MIRROR(1'b0)
+          .MIRROR(1'b0),
+          .K0    (SIN),
+          .K1    (COS)
       ) u_imaginary (
           .clk          (clk),
           .enable       (stage_enable),
           .x0           (in_points[index].re),
-          .k0           (SIN),
           .x1           (in_points[index].im),
-          .k1           (COS),
+          .alternate    (1'b0),
           .bypass       (pass_valid),
           .bypass_value (pass_points[index].im),
           .result       (rotated[index].im),

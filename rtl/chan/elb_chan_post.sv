@@ -189,28 +189,25 @@ module elb_chan_post
     localparam twiddle_t ODD_COS = W64_COS[2*pair+1];
     localparam twiddle_t ODD_SIN = W64_SIN[2*pair+1];
 
-    twiddle_t twiddle_cos;
-    twiddle_t twiddle_sin;
-
-    assign twiddle_cos = flow[STAGE_SPLIT_IN].tag.half ? ODD_COS : EVEN_COS;
-    assign twiddle_sin = flow[STAGE_SPLIT_IN].tag.half ? ODD_SIN : EVEN_SIN;
-
     // T.re = D.re c - D.im s
     /* verilator lint_off PINCONNECTEMPTY */
     elb_chan_twiddle_round #(
-        .X_W   (SPLIT_W),
-        .K_W   (TWIDDLE_W),
-        .LOW_W (SPLIT_LOW_W),
-        .SHIFT (TWIDDLE_FRAC),
-        .OUT_W (SPLIT_W),
-        .MIRROR(1'b0)
+        .X_W         (SPLIT_W),
+        .K_W         (TWIDDLE_W),
+        .LOW_W       (SPLIT_LOW_W),
+        .SHIFT       (TWIDDLE_FRAC),
+        .OUT_W       (SPLIT_W),
+        .MIRROR      (1'b0),
+        .K0          (EVEN_COS),
+        .K1          (-EVEN_SIN),
+        .K0_ALTERNATE(ODD_COS),
+        .K1_ALTERNATE(-ODD_SIN)
     ) u_real (
         .clk          (clk),
         .enable       (twiddle_enable),
         .x0           (difference_s2[pair].re),
-        .k0           (twiddle_cos),
         .x1           (difference_s2[pair].im),
-        .k1           (-twiddle_sin),
+        .alternate    (flow[STAGE_SPLIT_IN].tag.half),
         .bypass       (1'b0),
         .bypass_value ('0),
         .result       (turned_re_s5[pair]),
@@ -220,19 +217,22 @@ module elb_chan_post
 
     // T.im = D.re s + D.im c, rounded for the pair's channel and for its mirror
     elb_chan_twiddle_round #(
-        .X_W   (SPLIT_W),
-        .K_W   (TWIDDLE_W),
-        .LOW_W (SPLIT_LOW_W),
-        .SHIFT (TWIDDLE_FRAC),
-        .OUT_W (SPLIT_W),
-        .MIRROR(1'b1)
+        .X_W         (SPLIT_W),
+        .K_W         (TWIDDLE_W),
+        .LOW_W       (SPLIT_LOW_W),
+        .SHIFT       (TWIDDLE_FRAC),
+        .OUT_W       (SPLIT_W),
+        .MIRROR      (1'b1),
+        .K0          (EVEN_SIN),
+        .K1          (EVEN_COS),
+        .K0_ALTERNATE(ODD_SIN),
+        .K1_ALTERNATE(ODD_COS)
     ) u_imaginary (
         .clk          (clk),
         .enable       (twiddle_enable),
         .x0           (difference_s2[pair].re),
-        .k0           (twiddle_sin),
         .x1           (difference_s2[pair].im),
-        .k1           (twiddle_cos),
+        .alternate    (flow[STAGE_SPLIT_IN].tag.half),
         .bypass       (1'b0),
         .bypass_value ('0),
         .result       (turned_im_s5[pair]),

@@ -9,3 +9,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/chan/elb_chan_table_pkg.sv"
 
 // APB4 protection attributes are accepted and ignored, as the specification states.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/elb_chan_regs.sv" -match "*apb_pprot*"
+
+// A twiddle rounding unit whose alternate constants equal its own, as in every FFT rotation,
+// has no use for the alternate select.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/elb_chan_twiddle_round.sv" -match "*alternate*"
