@@ -408,17 +408,27 @@ output 14 cycles later and part 1 in the cycle after.
 Rotations
 ~~~~~~~~~
 
-A twiddle product is too slow for one cycle at the slow corner, and so is a
-43-bit sum. ``elb_chan_twiddle_round`` therefore splits the data at bit 12. In
-its first stage it registers the four partial products of the low halves
-(unsigned) and the high halves (signed) with the two constants. In the second
-it adds the low products with the rounding constant 2^15 and, apart, the high
-products. In the third the low sum's part above bit 12 joins the high sum::
+A twiddle product is too slow for one cycle at the slow corner, and so is any
+adder that spans the 43-bit sum. ``elb_chan_twiddle_round`` therefore splits
+each data value at bit 12 and each constant into three 6-bit slices (the top
+one signed). In its first stage it registers the twelve partial products of
+the halves with the slices, none wider than 20 bits. In the second it cuts
+every weighted partial product at the rounding point (bit 16) and at the middle
+of the result (bit 28), and sums each segment apart: the low segment with the
+rounding constant 2^15 keeps only its carry, the middle one its sum with the
+carry out, and the top one its sum modulo 2^12 (2^13 for the 25-bit values of
+the post stage). In the third the three join::
 
-    rnd(2^12 H + L, 16) = (H + ((L + 2^15) >>> 12)) >>> 4
+    rnd(S, 16) = ((L + 2^15) >> 16) + M + 2^12 T
 
-which is exact, because the bits of L + 2^15 below bit 12 can never carry into
-bit 16 once the rest is a multiple of 2^12. The twiddles 1 and -j skip the
+which is exact modulo 2^24, the width of the result in the FFT. As an example, the
+partial product of the high half with the middle slice has weight 2^18, so its
+two lowest bits go to the low segment, the next twelve to the middle one and
+the rest to the top. The post stage gives the unit the constants of both parts
+and selects between the two products at the end of the first stage, which
+keeps the tag's fan-out off the multipliers.
+
+The twiddles 1 and -j skip the
 multipliers and only wait, so every point of a stage leaves in the same cycle.
 
 Widths
@@ -492,7 +502,8 @@ Gains
 
 ``elb_chan_gain_round`` multiplies a 25-bit I0 or Q0 by its 16-bit gain in the
 same three stages as the rotations, with the sample split at bit 12 and the
-gain in two bytes, so four partial products of at most 13 by 9 bits. The 32
+gain in four nibbles, so eight partial products of at most 13 by 5 bits, which
+the second stage sums in the same three segments. The 32
 gains and the mask sit in a triplicated shadow (``u_shadow``), which loads at
 the end of the cycle in which part 0 of frame 0 is in stage 5. The gain stage
 then reads the new values with that part, while the last part of the group

@@ -274,18 +274,30 @@ module elb_chan_post
         .disagree(flip_disagree[pair])
     );
 
+    split_t own_i;
+    split_t own_q;
+    split_t mirror_i;
+    split_t mirror_q;
+    split_t own_i_flipped;
+    split_t own_q_flipped;
+    split_t mirror_i_flipped;
+    split_t mirror_q_flipped;
+
+    // Both signs are formed and the flip selects last, to keep its fan-out off the adders
+    assign own_i            = sum_s5[pair].re + turned_im_s5[pair];
+    assign own_q            = turned_re_s5[pair] - sum_s5[pair].im;
+    assign mirror_i         = sum_s5[pair].re - turned_im_mirror_s5[pair];
+    assign mirror_q         = sum_s5[pair].im + turned_re_s5[pair];
+    assign own_i_flipped    = -sum_s5[pair].re - turned_im_s5[pair];
+    assign own_q_flipped    = sum_s5[pair].im - turned_re_s5[pair];
+    assign mirror_i_flipped = turned_im_mirror_s5[pair] - sum_s5[pair].re;
+    assign mirror_q_flipped = -sum_s5[pair].im - turned_re_s5[pair];
+
     always_comb begin
-      if (flip_s5) begin
-        i_d[pair]       = -sum_s5[pair].re - turned_im_s5[pair];
-        q_d[pair]       = sum_s5[pair].im - turned_re_s5[pair];
-        i_d[PAIRS+pair] = turned_im_mirror_s5[pair] - sum_s5[pair].re;
-        q_d[PAIRS+pair] = -sum_s5[pair].im - turned_re_s5[pair];
-      end else begin
-        i_d[pair]       = sum_s5[pair].re + turned_im_s5[pair];
-        q_d[pair]       = turned_re_s5[pair] - sum_s5[pair].im;
-        i_d[PAIRS+pair] = sum_s5[pair].re - turned_im_mirror_s5[pair];
-        q_d[PAIRS+pair] = sum_s5[pair].im + turned_re_s5[pair];
-      end
+      i_d[pair]       = flip_s5 ? own_i_flipped : own_i;
+      q_d[pair]       = flip_s5 ? own_q_flipped : own_q;
+      i_d[PAIRS+pair] = flip_s5 ? mirror_i_flipped : mirror_i;
+      q_d[PAIRS+pair] = flip_s5 ? mirror_q_flipped : mirror_q;
       if (pair == 0 && centre_select_s5) begin
         i_d[CENTRE_LANE] = centre_s5.re;
         q_d[CENTRE_LANE] = -centre_s5.im;
