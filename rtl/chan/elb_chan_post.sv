@@ -189,28 +189,25 @@ module elb_chan_post
     localparam twiddle_t ODD_COS = W64_COS[2*pair+1];
     localparam twiddle_t ODD_SIN = W64_SIN[2*pair+1];
 
-    twiddle_t twiddle_cos;
-    twiddle_t twiddle_sin;
-
-    assign twiddle_cos = flow[STAGE_SPLIT_IN].tag.half ? ODD_COS : EVEN_COS;
-    assign twiddle_sin = flow[STAGE_SPLIT_IN].tag.half ? ODD_SIN : EVEN_SIN;
-
     // T.re = D.re c - D.im s
     /* verilator lint_off PINCONNECTEMPTY */
     elb_chan_twiddle_round #(
-        .X_W   (SPLIT_W),
-        .K_W   (TWIDDLE_W),
-        .LOW_W (SPLIT_LOW_W),
-        .SHIFT (TWIDDLE_FRAC),
-        .OUT_W (SPLIT_W),
-        .MIRROR(1'b0)
+        .X_W         (SPLIT_W),
+        .K_W         (TWIDDLE_W),
+        .LOW_W       (SPLIT_LOW_W),
+        .SHIFT       (TWIDDLE_FRAC),
+        .OUT_W       (SPLIT_W),
+        .MIRROR      (1'b0),
+        .K0          (EVEN_COS),
+        .K1          (-EVEN_SIN),
+        .K0_ALTERNATE(ODD_COS),
+        .K1_ALTERNATE(-ODD_SIN)
     ) u_real (
         .clk          (clk),
         .enable       (twiddle_enable),
         .x0           (difference_s2[pair].re),
-        .k0           (twiddle_cos),
         .x1           (difference_s2[pair].im),
-        .k1           (-twiddle_sin),
+        .alternate    (flow[STAGE_SPLIT_IN].tag.half),
         .bypass       (1'b0),
         .bypass_value ('0),
         .result       (turned_re_s5[pair]),
@@ -220,19 +217,22 @@ module elb_chan_post
 
     // T.im = D.re s + D.im c, rounded for the pair's channel and for its mirror
     elb_chan_twiddle_round #(
-        .X_W   (SPLIT_W),
-        .K_W   (TWIDDLE_W),
-        .LOW_W (SPLIT_LOW_W),
-        .SHIFT (TWIDDLE_FRAC),
-        .OUT_W (SPLIT_W),
-        .MIRROR(1'b1)
+        .X_W         (SPLIT_W),
+        .K_W         (TWIDDLE_W),
+        .LOW_W       (SPLIT_LOW_W),
+        .SHIFT       (TWIDDLE_FRAC),
+        .OUT_W       (SPLIT_W),
+        .MIRROR      (1'b1),
+        .K0          (EVEN_SIN),
+        .K1          (EVEN_COS),
+        .K0_ALTERNATE(ODD_SIN),
+        .K1_ALTERNATE(ODD_COS)
     ) u_imaginary (
         .clk          (clk),
         .enable       (twiddle_enable),
         .x0           (difference_s2[pair].re),
-        .k0           (twiddle_sin),
         .x1           (difference_s2[pair].im),
-        .k1           (twiddle_cos),
+        .alternate    (flow[STAGE_SPLIT_IN].tag.half),
         .bypass       (1'b0),
         .bypass_value ('0),
         .result       (turned_im_s5[pair]),
@@ -274,18 +274,30 @@ module elb_chan_post
         .disagree(flip_disagree[pair])
     );
 
+    split_t own_i;
+    split_t own_q;
+    split_t mirror_i;
+    split_t mirror_q;
+    split_t own_i_flipped;
+    split_t own_q_flipped;
+    split_t mirror_i_flipped;
+    split_t mirror_q_flipped;
+
+    // Both signs are formed and the flip selects last, to keep its fan-out off the adders
+    assign own_i            = sum_s5[pair].re + turned_im_s5[pair];
+    assign own_q            = turned_re_s5[pair] - sum_s5[pair].im;
+    assign mirror_i         = sum_s5[pair].re - turned_im_mirror_s5[pair];
+    assign mirror_q         = sum_s5[pair].im + turned_re_s5[pair];
+    assign own_i_flipped    = -sum_s5[pair].re - turned_im_s5[pair];
+    assign own_q_flipped    = sum_s5[pair].im - turned_re_s5[pair];
+    assign mirror_i_flipped = turned_im_mirror_s5[pair] - sum_s5[pair].re;
+    assign mirror_q_flipped = -sum_s5[pair].im - turned_re_s5[pair];
+
     always_comb begin
-      if (flip_s5) begin
-        i_d[pair]       = -sum_s5[pair].re - turned_im_s5[pair];
-        q_d[pair]       = sum_s5[pair].im - turned_re_s5[pair];
-        i_d[PAIRS+pair] = turned_im_mirror_s5[pair] - sum_s5[pair].re;
-        q_d[PAIRS+pair] = -sum_s5[pair].im - turned_re_s5[pair];
-      end else begin
-        i_d[pair]       = sum_s5[pair].re + turned_im_s5[pair];
-        q_d[pair]       = turned_re_s5[pair] - sum_s5[pair].im;
-        i_d[PAIRS+pair] = sum_s5[pair].re - turned_im_mirror_s5[pair];
-        q_d[PAIRS+pair] = sum_s5[pair].im + turned_re_s5[pair];
-      end
+      i_d[pair]       = flip_s5 ? own_i_flipped : own_i;
+      q_d[pair]       = flip_s5 ? own_q_flipped : own_q;
+      i_d[PAIRS+pair] = flip_s5 ? mirror_i_flipped : mirror_i;
+      q_d[PAIRS+pair] = flip_s5 ? mirror_q_flipped : mirror_q;
       if (pair == 0 && centre_select_s5) begin
         i_d[CENTRE_LANE] = centre_s5.re;
         q_d[CENTRE_LANE] = -centre_s5.im;
