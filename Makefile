@@ -57,6 +57,7 @@ LINT_LOGS += $(BUILD)/lint/slang-chain-tb.log
 lint: $(LINT_LOGS)
 	python3 sw/check_header.py
 	python3 sw/chan/check_header.py
+	python3 dv/chan/model/chan_tables.py
 	@echo "lint passed: $(notdir $^)"
 
 $(BUILD)/lint/verilator-%.log: FORCE
