@@ -497,6 +497,11 @@ Cycle n is the cycle in which a stage's register holds part 0, counted from the
 cycle in which part 0 is valid at the input. Set 0 leaves with part 1, so it
 is valid 12 cycles after part 0 came in, and set 1 one cycle later.
 
+Where the commutator sign flips a lane, stage 6 needs -u for the sum or
+difference u. We form it as ~(u - 1): stage 5 already takes 1 off E.re and
+adds or takes 1 from E.im in registers of its own, so the flip only inverts
+the adder outputs and its fan-out stays off the carry chains.
+
 Gains
 ~~~~~
 

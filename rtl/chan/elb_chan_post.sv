@@ -274,30 +274,37 @@ module elb_chan_post
         .disagree(flip_disagree[pair])
     );
 
+    logic   flip_d;
+    split_t re_lowered_s5;
+    split_t im_raised_s5;
+    split_t im_lowered_s5;
     split_t own_i;
     split_t own_q;
     split_t mirror_i;
     split_t mirror_q;
-    split_t own_i_flipped;
-    split_t own_q_flipped;
-    split_t mirror_i_flipped;
-    split_t mirror_q_flipped;
 
-    // Both signs are formed and the flip selects last, to keep its fan-out off the adders
-    assign own_i            = sum_s5[pair].re + turned_im_s5[pair];
-    assign own_q            = turned_re_s5[pair] - sum_s5[pair].im;
-    assign mirror_i         = sum_s5[pair].re - turned_im_mirror_s5[pair];
-    assign mirror_q         = sum_s5[pair].im + turned_re_s5[pair];
-    assign own_i_flipped    = -sum_s5[pair].re - turned_im_s5[pair];
-    assign own_q_flipped    = sum_s5[pair].im - turned_re_s5[pair];
-    assign mirror_i_flipped = turned_im_mirror_s5[pair] - sum_s5[pair].re;
-    assign mirror_q_flipped = -sum_s5[pair].im - turned_re_s5[pair];
+    // Flipped outputs are negated as ~(u - 1). The sums carry the -1 from stage 5, so the
+    // flip only inverts the adder outputs and its fan-out stays off the carry chains.
+    assign flip_d = flow[STAGE_TWIDDLE-1].tag.half && flow[STAGE_TWIDDLE-1].tag.frame[0];
+
+    always_ff @(posedge clk) begin
+      if (flow[STAGE_TWIDDLE-1].valid) begin
+        re_lowered_s5 <= sum_s4[pair].re - split_t'(flip_d);
+        im_raised_s5  <= sum_s4[pair].im + split_t'(flip_d);
+        im_lowered_s5 <= sum_s4[pair].im - split_t'(flip_d);
+      end
+    end
+
+    assign own_i    = re_lowered_s5 + turned_im_s5[pair];
+    assign own_q    = turned_re_s5[pair] - im_raised_s5;
+    assign mirror_i = re_lowered_s5 - turned_im_mirror_s5[pair];
+    assign mirror_q = im_lowered_s5 + turned_re_s5[pair];
 
     always_comb begin
-      i_d[pair]       = flip_s5 ? own_i_flipped : own_i;
-      q_d[pair]       = flip_s5 ? own_q_flipped : own_q;
-      i_d[PAIRS+pair] = flip_s5 ? mirror_i_flipped : mirror_i;
-      q_d[PAIRS+pair] = flip_s5 ? mirror_q_flipped : mirror_q;
+      i_d[pair]       = own_i ^ {SPLIT_W{flip_s5}};
+      q_d[pair]       = own_q ^ {SPLIT_W{flip_s5}};
+      i_d[PAIRS+pair] = mirror_i ^ {SPLIT_W{flip_s5}};
+      q_d[PAIRS+pair] = mirror_q ^ {SPLIT_W{flip_s5}};
       if (pair == 0 && centre_select_s5) begin
         i_d[CENTRE_LANE] = centre_s5.re;
         q_d[CENTRE_LANE] = -centre_s5.im;

@@ -13,3 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/elb_chan_regs.sv" -match "*apb_ppro
 // A twiddle rounding unit whose alternate constants equal its own, as in every FFT rotation,
 // has no use for the alternate select.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/elb_chan_twiddle_round.sv" -match "*alternate*"
+
+// The post stage's sums of stage 5 are read only by the bound checker's range check, since
+// the split adders take the sums with the flip's -1 already applied.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chan/elb_chan_post.sv" -match "*sum_s5*"
