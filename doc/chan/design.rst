@@ -882,14 +882,15 @@ synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
 
-The last run took the whole top to 487,158 cells, 58,119 of them flops, and
-the 16 RAM macros, in 7.73 mm2. The 130 triplicated registers survive as 390
+The last run took the whole top to 504,094 cells, 61,753 of them flops, and
+the 16 RAM macros, in 8.02 mm2. The 130 triplicated registers survive as 390
 copies of equal width. The timing report of synthesis (ideal clocks, wires by
-fan-out, before repair) had negative setup slack at the slow corner only in
-the FFT and the post stage, down to -1.72 ns, while its layout estimate met
-the clock with 0.72 ns to spare. No endpoint of the corner turns, the output
-buffers, the registers or the ports came within 0.3 ns of the clock. The fast
-corner met setup with 2.76 ns. Hold with ideal clocks and no wires was short by
-0.30 ns (slow, at a RAM data input) and 0.10 ns (fast, at ``status[0]``),
-which the layout's hold repair is expected to fix. No layout of the
-channelizer has been run yet.
+fan-out, before repair) had no late endpoint in the FFT. Its worst setup slack
+at the slow corner was -1.01 ns, on the paths from ``m1_axis_tready`` into the
+corner turn's read state, whose RTL is unchanged since runs that met there.
+The post stage's split adders (stage 6) were up to 0.84 ns late and some of
+its gain and difference registers a few tenths of a nanosecond, while the
+layout estimate met the clock with 0.67 ns to spare. The fast corner met
+setup with 2.71 ns. Hold with ideal clocks and no wires was short by 0.33 ns
+(slow) and 0.12 ns (fast), both at a RAM address input, which the layout's
+hold repair is expected to fix. No layout of the channelizer has been run yet.
