@@ -888,8 +888,9 @@ copies of equal width. The timing report of synthesis (ideal clocks, wires by
 fan-out, before repair) had no late endpoint in the FFT. Its worst setup slack
 at the slow corner was -1.01 ns, on the paths from ``m1_axis_tready`` into the
 corner turn's read state, whose RTL is unchanged since runs that met there.
-The post stage's split adders (stage 6) were up to 0.84 ns late and some of
-its gain and difference registers a few tenths of a nanosecond, while the
+The post stage's split adders (stage 6) were up to 0.84 ns late, the stage 5
+sums with the sign's -1 up to 0.51 ns (the tag's fan-out), and some gain and
+difference registers a few tenths of a nanosecond, while the
 layout estimate met the clock with 0.67 ns to spare. The fast corner met
 setup with 2.71 ns. Hold with ideal clocks and no wires was short by 0.33 ns
 (slow) and 0.12 ns (fast), both at a RAM address input, which the layout's
