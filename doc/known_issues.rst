@@ -1,12 +1,36 @@
 Known issues
 ============
 
-The lists of failing tests that do not fail CI are ``dv/tests/known_issues.list``
-(empty) and ``dv/chan/tests/known_issues.list`` (one line). The items below are
-targets that are missed, checks that are not run yet, weaknesses found by
-review, by a test or by the loop model that are accepted for now, and the
-places where the design departs from the requirements. Each has its reason.
-The channelizer's items are in their own section at the end.
+The items below are failing tests, targets that are missed, checks that are
+not run yet, weaknesses found by review, by a test or by the loop model that
+are accepted for now, and the places where the design departs from the
+requirements. Each has its reason. The channelizer's items are in their own
+section at the end.
+
+Failing tests
+-------------
+
+The runner reads ``dv/tests/known_issues.list`` and
+``dv/chan/tests/known_issues.list``, reports their lines and does not fail on
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``lms_clip_lane15`` (GOS, seed 643)
+     - with ``ALPHA_CFG`` at its reset value of 0.6875, s_0 moves 20 steps
+       against the other skews in 40 windows of sparse clipping of lane 15,
+       over the test's limit of 16. The RTL and the model agree step for
+       step, and the test passed with the term off, so the alpha term's share
+       from a clipped neighbour is a weakness still to be explained.
+   * - ``lms_runaway_skew0`` (GOS, seed 912)
+     - with the same reset value only the first of the two runaways of s_0
+       that the test waits for comes within 80 windows. The RTL and the model
+       agree. The stimulus was sized with the term off.
+   * - ``chan_stall_budget``
+     - the plan's 32 cycles of ``tready`` low, see the channelizer's section.
 
 Targets missed
 --------------
@@ -30,6 +54,12 @@ Targets missed
        model wanders 0.054 LSB, and the cause of the difference is not found.
        A dead zone on the offset window sum is the next change to try. The
        first design left image spurs of -53 dBc and the second -60.9 dBc.
+   * - no negative setup slack before layout (GOS, ``adc_clk``, slow corner)
+     - missed by 0.064 ns (``make synth``), on the path from the register
+       bridge's payload register through the store's write decode into a
+       stored word. The break mark's payload register and the estimator's
+       third design each met on its own (+0.03 and +0.72 ns), and their
+       merge did not. No fix was tried. GO meets with +0.36 ns.
    * - re-convergence within 2^27 samples after a step change of the
        mismatch
      - missed for gain. A +0.5% gain step after settling is under what the
@@ -70,13 +100,14 @@ Checks not run
        whole layout again). GOS and LVS were not run. ``make pnr`` checks
        routing, the router's DRC count and setup and hold slack at both
        corners.
-   * - equivalence and gate-level simulation since the break mark
-     - partly run again. The break mark added tag flops on both FIFO sides
-       and the bridge gained its payload register, so the netlists changed.
-       ``make synth``, ``make pnr`` and ``make equiv`` (both variants) and
-       ``make equiv EQ_NETLIST=routed`` (GO) were run on the new netlists.
-       The routed GOS proof and ``make gls`` were last run on the netlists
-       before these changes, and the README says so beside their figures.
+   * - equivalence and gate-level simulation of the current netlists
+     - partly run. The break mark added tag flops on both FIFO sides and the
+       bridge gained its payload register, and the estimator's third design
+       changed the estimator. ``make equiv`` proved both synthesized
+       netlists and the routed GO netlist with the break mark but before the
+       estimator's change; the routed GOS proof did not finish. ``make gls``
+       and the layout (``make pnr``) were last run before the estimator's
+       change, and the README says which netlist each figure is from.
    * - hold slack before layout
      - reported but not a check. ``make synth`` times hold on the
        synthesized netlist with ideal clocks, no wires and no hold repair,
@@ -246,3 +277,69 @@ Departures from the requirements
        together settled three times slower and set the worst seeds of the
        second design. The set's mean is held within the centring dead band,
        which only delays the whole stream by a fraction of a sample.
+
+Channelizer
+-----------
+
+The channelizer's coverage, proofs beyond the corner turn and layout follow
+this first landing of the block, so the items below are mostly checks that are
+not run yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result and reason
+   * - setup slack at 96 MHz before layout, slow corner
+     - missed after two attempts, best -1.013 ns (``make synth-chan``, 504,094
+       cells, 8.02 mm²). The first pipelined the FFT and the post stage
+       (-2.11 ns to -1.72 ns), the second built the twiddle and gain products
+       from constant slices and nibbles with short adders and moved the
+       commutator sign behind the adders, which cleared every FFT path. The
+       worst path is now ``m1_axis_tready`` (3.125 ns of input delay) into
+       the corner turn's read state, which met in earlier runs of the same
+       RTL, and the post stage's 25-bit adders of stage 6 are up to 0.84 ns
+       late. Synthesis's own layout estimate meets the clock with 0.67 ns to
+       spare, and no layout was run.
+   * - the plan's 32 cycles of ``tready`` low without loss
+     - the design absorbs 30 at any phase with the input back to back and all
+       16 channels enabled (``chan_stall_budget`` keeps 32 and is in
+       ``dv/chan/tests/known_issues.list``). A slot stays in use until its
+       last beat has left, which comes two cycles after an ideal reader would
+       send it (the RAM's read cycle and the output register). The
+       specification states 30 with that reason. Freeing the slot once its
+       last beat is read from the RAM would give the two cycles back.
+   * - line and branch coverage of the channelizer
+     - not measured. ``make coverage`` merges Elbeuf-TIADC's runs only, since
+       its limits and cover points are written for that block's RTL.
+   * - layout, equivalence and gate-level simulation of the channelizer
+     - not run. ``make synth-chan`` is the only implementation step so far.
+   * - proofs of the channelizer
+     - only the corner turn is proved (``chan_corner``: control by abc pdr,
+       unbounded; data by bmc to depth 28; a cover run). The ingress, the
+       filter, the FFT, the post stage and the registers have no proof.
+   * - the chained bench in Verilator
+     - not run. Its build would hold both blocks' benches and coverage does
+       not read its data, so it runs in the simulator half of ``make test``
+       only.
+   * - register and counter corners with no test
+     - no test brings a counter to 0xFFFFFFFF, sets and clears an alarm on
+       one edge, clears a counter on the edge of a count, writes
+       ``BLOCK_LEN`` below a position already counted, or writes ``REALIGN``
+       while disabled. The specification gives each outcome.
+   * - mutant rows of the rounding and counter modules
+     - the draw of the channelizer's 16 rows covered the units' main files,
+       not ``elb_chan_twiddle_round``, ``elb_chan_gain_round`` or
+       ``elb_chan_count``, and ``make mutant-proofs`` reads Elbeuf-TIADC's
+       file list only, so a channelizer row that needs a proof cannot run.
+   * - an upset in a high bit of an FFT data register
+     - can make a later butterfly wrap, so the frame in flight is wrong in
+       more than that bit and the FFT's range assertions fire. The datapath
+       is a single copy by design and only that frame changes, but
+       ``chan_upset_data`` flips only the low 16 bits of a component so that
+       the assertions stay quiet.
+   * - counters and alarms follow their events one edge late
+     - ``UPSETS`` counts a disagreeing cycle one edge after it, and the
+       other counters and alarms one edge after the unit's event, because the
+       events are registered before the counters for timing. The tests read
+       the counters after the traffic has drained.
