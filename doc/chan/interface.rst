@@ -333,7 +333,7 @@ two cycles off the 32 that four slots of 16 beats would give.
 
 Latency. From the cycle in which a group's last input beat is accepted to the
 first cycle in which the group's first beat has ``tvalid`` high is a constant
-of the design, ``LATENCY_CYCLES`` in ``elb_chan_pkg``, when the port has no
+of the design, ``LATENCY_CYCLES`` in ``elb_chan_pkg`` (34 cycles), when the port has no
 older group to send and ``tready`` is high. It is the same on both ports and
 at most 48 cycles. Later stages never wait for input: once a frame's last beat
 is accepted it reaches the corner turn in a fixed number of cycles, so a group
@@ -368,7 +368,8 @@ cycle in which its value is taken.
 
 Admission of a group on a port happens in cycle a + ``ADMIT_CYCLES``. A slot
 whose last beat was taken by ``tready`` in cycle u is free from cycle u + 1.
-``CONFIG_CYCLES`` and ``ADMIT_CYCLES`` are constants of ``elb_chan_pkg``.
+``CONFIG_CYCLES`` (23) and ``ADMIT_CYCLES`` (30) are constants of
+``elb_chan_pkg``.
 
 Register access
 ---------------
