@@ -328,7 +328,7 @@ not run yet.
        ``BLOCK_LEN`` below a position already counted, or writes ``REALIGN``
        while disabled. The specification gives each outcome.
    * - mutant rows of the rounding and counter modules
-     - the draw of the channelizer's 16 rows covered the units' main files,
+     - the draw of the channelizer's rows covered the units' main files,
        not ``elb_chan_twiddle_round``, ``elb_chan_gain_round`` or
        ``elb_chan_count``, and ``make mutant-proofs`` reads Elbeuf-TIADC's
        file list only, so a channelizer row that needs a proof cannot run.

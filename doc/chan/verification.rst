@@ -335,8 +335,8 @@ simulator.
 Mutants
 -------
 
-The channelizer has 16 rows in the repository's mutant table
-(``dv/mutants/mutants.tsv``), M067 to M069 and M071 to M083. They were drawn
+The channelizer has 15 rows in the repository's mutant table
+(``dv/mutants/mutants.tsv``), M067 to M069 and M072 to M083. They were drawn
 by the table's script over the lines of the units, 8 in the filter bank, the
 FFT and the post stage and 8 in the control units, and each names one test of
 the lists above, chosen for the behaviour that its line serves. ``make mutant
@@ -344,7 +344,8 @@ ID=<id>`` writes the fault into a copy of the sources, checks that the copy
 still builds as every shipped top, and runs the test in the simulator, where
 it must fail. M070 changed a value of the registers' counter enumeration into
 one already used, which does not compile, so it left the table and M083 was
-drawn in its place.
+drawn in its place. M071, drawn on a channel search of the corner turn, left
+the table later because the read side was rebuilt and its line is gone.
 
 .. list-table::
    :header-rows: 1
@@ -369,11 +370,6 @@ drawn in its place.
      - control
      - ``chan_ready_stalls`` 51
      - corner-turn checker
-   * - M071
-     - corner turn
-     - control
-     - ``chan_mask_gain`` 122
-     - scoreboard, beat data
    * - M072
      - output port
      - control
