@@ -70,11 +70,11 @@ Targets missed
        SPUR_SEEDS=4``). A +0.3% Ts skew step dropped one gear and came back
        on all 4 GOS seeds, in 9 to 55 ms. In the loop model 6 of 8 GOS seeds
        and 8 of 8 GO seeds were not back 2^27 samples after a gain step.
-       With the third design ``make reconverge`` finished only GOS seeds 1
-       and 2: skew came back in 24.4 and 34.3 ms and gain did not come back.
-       These figures are from the estimator before its last timing change,
-       which moves the common step by one edge and gave identical spur
-       figures on 8 seeds.
+       With the third design ``make reconverge`` finished GOS seeds 1 and 2
+       on the estimator before its last timing change (which moves the
+       common step by one edge and gave identical spur figures on 8 seeds):
+       skew came back in 24.4 and 34.3 ms and gain did not come back. On the
+       final RTL the GO gain came back on none of 4 seeds.
 
 Checks not run
 --------------
