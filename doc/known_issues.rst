@@ -70,11 +70,9 @@ Targets missed
        SPUR_SEEDS=4``). A +0.3% Ts skew step dropped one gear and came back
        on all 4 GOS seeds, in 9 to 55 ms. In the loop model 6 of 8 GOS seeds
        and 8 of 8 GO seeds were not back 2^27 samples after a gain step.
-       With the third design ``make reconverge`` finished GOS seeds 1 and 2
-       on the estimator before its last timing change (which moves the
-       common step by one edge and gave identical spur figures on 8 seeds):
-       skew came back in 24.4 and 34.3 ms and gain did not come back. On the
-       final RTL the GO gain came back on none of 4 seeds.
+       With the third design the GOS gain came back on 2 of 4 seeds (in 81.3
+       and 94.2 ms), the skew on 4 of 4 (in 12.3 to 37.4 ms), and the GO gain
+       on none of 4 (``make reconverge SPUR_SEEDS=4``).
 
 Checks not run
 --------------

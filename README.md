@@ -192,7 +192,7 @@ skew).
 | Lone tone at fs/4, same limits | 0 steps, 40 cycles | 0 steps, 36 cycles | `make test` (`robust_fs4_tone`) |
 | Full-scale clipping bursts, same limits | 0 steps, 67 cycles | 0 steps, 17 cycles | `make test` (`robust_clip_bursts`) |
 | Every protected word scrubbed within 256 cycles, worst time from an upset to agreeing copies | 38 cycles over 111 upsets | 38 cycles over 87 upsets | `make test` (`scrub_single`) |
-| Re-convergence within 2^27 samples (104.9 ms) after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual, 4 seeds | **missed** for gain: on 2 of 4 seeds (the others did not finish), gain not back, skew back in 24.4 and 34.3 ms; on the estimator before its last timing change | **missed**: gain back on none of 4 seeds, 878 to 2,342 ppm from the settled value at the end | `make reconverge SPUR_SEEDS=4` |
+| Re-convergence within 2^27 samples (104.9 ms) after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual, 4 seeds | **missed** for gain: gain back on 2 of 4 seeds (81.3 and 94.2 ms), skew back on 4 of 4 (12.3 to 37.4 ms) | **missed**: gain back on none of 4 seeds, 878 to 2,342 ppm from the settled value at the end | `make reconverge SPUR_SEEDS=4` |
 | No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis | **missed** at slow `adc_clk`: slow -0.06 / +0.74 ns, fast +7.32 / +2.76 ns | slow +0.36 / +1.31 ns, fast +7.48 / +3.00 ns | `make synth` |
 | No negative slack on the clock crossings before layout, at most 10.417 ns each way, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.49 / +8.99 ns, fast +8.81 / +9.83 ns | slow +5.95 / +9.09 ns, fast +8.61 / +9.88 ns | `make synth` |
 | Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.69 / -0.08 ns, fast -0.25 / -0.10 ns | slow -0.69 / -0.10 ns, fast -0.25 / -0.10 ns | `make synth` |
