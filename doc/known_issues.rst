@@ -136,16 +136,19 @@ Checks not run
        1,090,400). The lock times in the README come from ``make spurs``, and
        the CI test ``lms_converge`` checks lock on two seeds per variant.
    * - CI time
-     - close to the aim of half an hour, so a busier machine misses it. The
-       last ``.ci/run`` in a clean clone took 29.1 minutes on 8 cores, and
-       the one before it 32.6 minutes beside a layout DRC run. The Verilator
-       chain (two coverage builds of the testbench side by side, then 307
-       runs) takes all of that time, and the simulator chain (lint,
-       elaboration, 307 simulator runs, 42 mutants and 12 proofs) about 14
-       minutes beside it.
+     - over the aim of half an hour. The last ``.ci/run`` in a clean clone
+       took 55.9 minutes on 8 cores, beside long spur runs and a mutant run
+       of the table, and the Verilator chain (three testbench builds, then
+       356 runs) took all of it. The simulator chain (lint, elaboration, 360
+       simulator runs, the channelizer's unit bench and measurements, 68
+       mutants and 15 proofs) took 37 minutes beside it. That run failed its
+       test step on the two estimator tests now in the known-issue list, and
+       its mutant step on M056 and M071, whose lines are gone and which have
+       left the table since; ``make mutants`` on the final table killed all
+       66 rows.
    * - line coverage of GO alone
-     - 89.6%, under 90%. ``make coverage`` checks the limit over both
-       variants together (90.8% of lines, 95.2% of branches), because the
+     - 88.0%, under 90%. ``make coverage`` checks the limit over both
+       variants together (90.2% of lines, 94.4% of branches), because the
        two share most of their RTL.
 
 Accepted weaknesses

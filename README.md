@@ -208,12 +208,12 @@ skew).
 | Routed netlist proved equal to the RTL | proved before the break mark (not repeated) | proved with the break mark, before the estimator's third design (not repeated) | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass, before the break mark (not repeated) | pass, before the break mark (not repeated) | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
-| Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (307 lines over both variants, 614 runs) | pass | pass | `make test` |
-| At least 90% of lines and branches, checked over both variants together (90.8% and 95.2%) | lines 91.8%, branches 95.9% | lines 89.6%, branches 94.3% | `make coverage` |
+| Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (331 lines of Elbeuf-TIADC over both variants, 25 of the channelizer, and 4 chained lines in the simulator only: 716 runs) | 711 runs pass; the other 5 are the listed known issues (`lms_clip_lane15` seed 643 in the simulator, `lms_runaway_skew0` seed 912 in both, `chan_stall_budget` in both) | one run for both variants | `make test` |
+| At least 90% of lines and branches, checked over both variants together (90.2% and 94.4%) | lines 92.2%, branches 95.3% | lines 88.0%, branches 93.5% | `make coverage` |
 | Every cover point of the verification plan hit | 60 of 60, counted over both variants | counted over both variants | `make coverage` |
 | Every proof passes, with its kind and depth in `doc/verification.rst` | 15 of 15 (unit harnesses, one run for both variants and the channelizer): TMR vote, store, scrubber, step engine and the corner turn's control complete, FIFO, bridge and the corner turn's data bounded, five cover runs | one run for both variants | `make formal` |
 | Every mutant row killed or proved equivalent, at most two waived | 57 rows: 51 killed by their tests, 4 proved equivalent in an earlier run (M036, M046 and M053 by eqy, M055 by a whole-unit proof of `elb_lms_step` in each variant; `make mutant-proofs` was not run again), 2 waived with their reasons (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
-| CI within half an hour | 29.1 minutes for `.ci/run` in a clean clone on 8 cores (the run before took 32.6 minutes beside a layout DRC run) | one run for both variants | `make ci` |
+| CI within half an hour | **missed**: 55.9 minutes for `.ci/run` in a clean clone on 8 cores, beside long spur and mutant runs (the Verilator chain took all of it) | one run for both variants | `make ci` |
 
 The pass or fail spur figure averages 16 consecutive records of 16,384 points
 taken with the loops held after 2^30 samples, with the tones on bins of the
