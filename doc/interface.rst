@@ -387,7 +387,10 @@ at least 16 entries (the fill level) or when the block's last beat has been
 written, whichever comes first, both as seen through the synchronized write
 pointers. A released block is streamed to its end. The next block waits for
 its own release. With ``axis_tready`` high, every block then goes out without
-a gap, because the system clock is faster than the converter clock.
+a gap, because the system clock is faster than the converter clock. With
+``axis_tready`` high and the block before it sent, the first beat of a
+released block is presented within 6 ``sys_clk`` cycles of the ``adc_clk``
+edge that writes the beat that meets the release rule.
 
 If a released block's next beat has not arrived in the FIFO when the output
 needs it, that is an underflow: ``axis_tvalid`` stays low until the beat
@@ -425,9 +428,10 @@ with the beat right after the last beat of the block written before it.
 
 In terms of events, the mark is set on
 
-* the first block written after lock is declared. This includes the first
-  block after every loss of lock, after a ``FRAME_CFG`` write has dropped
-  lock, and after a converter reset,
+* the first block written after lock is declared, unless it starts with the
+  beat right after the last beat of the block written before it. This
+  includes the first block after every loss of lock, after a ``FRAME_CFG``
+  write has dropped lock, and after a converter reset,
 * the first block written after a dropped block, which is at the next frame
   start at the earliest,
 * the first block written after a system reset, once the two FIFO sides have
@@ -446,7 +450,8 @@ Some examples follow.
   block after lock returns carries the mark.
 * Lock is lost inside an admitted block. That block is still written to its
   end and carries the mark only if it started after a break itself. The next
-  block written, after lock returns, carries it.
+  block written, after lock returns, carries it, unless lock returned inside
+  that block and the next block starts right after its last beat.
 * A system or converter reset arrives while a block is on the stream. The
   blocks in the FIFO are discarded as stated under `Resets`_, and the first
   block on the stream after the reset carries the mark, whether or not the
@@ -575,7 +580,12 @@ System registers complete in the first cycle of the access phase, with no wait
 state. A read returns the value before the ``sys_clk`` edge that ends the
 access, and a write takes effect on that edge. Converter registers are
 carried to the converter domain by the register bridge, and ``pready`` stays
-low until the converter side has answered. A converter-side write lands in the
+low until the converter side has answered. With both domains out of reset and
+linked, a converter-side access completes within 6 ``sys_clk`` cycles and 4
+``adc_clk`` cycles of the start of its access phase, or within 8 of each when
+it starts while the bridge is still clearing the previous converter-side
+access. A three-way recovery that takes the store's write port first adds one
+``adc_clk`` cycle to a write. A converter-side write lands in the
 store on one ``adc_clk`` edge after the access phase begins and before
 ``pready`` is returned. A read returns all 32 bits as they stood just before
 one ``adc_clk`` edge in the same interval, so a count that changes during the
@@ -1026,7 +1036,8 @@ there until cleared (``SCRUB_COUNT``) or until a converter reset. A clear of a
 leaky counter in ``MON_STATUS`` is read as it stands.
 
 An ``OVR_CAPTURE`` bit is set by any over-range sample of its sub-converter
-and stays set until it is cleared. A new over-range and a clear of the same
+and stays set until it is cleared. The bits of the beat sampled on edge n are
+set on edge n + 1. A new over-range and a clear of the same
 bit on one edge leave the bit set.
 
 Alarms
@@ -1103,7 +1114,12 @@ edge of ``adc_clk`` after ``adc_rst_n`` rises.
 The two FIFO sides restart together. Each side, while or after it was in
 reset, waits until the other side has acknowledged that its own pointers are
 cleared, so this also holds for a reset pulse shorter than a synchronizer
-delay. After a converter reset, the first block on the stream starts with
+delay. Within 5 ``sys_clk`` cycles after ``adc_rst_n`` falls the read side has
+emptied the FIFO, and ``STATUS`` reads ``LEVEL`` 0 and ``CONV_READY`` 0. Once
+both domains are out of reset, the FIFO sides and the register bridge have
+linked up again, and ``CONV_READY`` reads 1, within 8 ``adc_clk`` and 13
+``sys_clk`` cycles after a converter reset, and within 9 ``adc_clk`` and 9
+``sys_clk`` cycles after a system reset. After a converter reset, the first block on the stream starts with
 ``axis_tuser`` at a frame start after lock has been regained. After a system
 reset, it starts at a frame start after the FIFO sides have linked up
 again. In both cases that block carries the break mark (``axis_tuser`` reads
@@ -1315,8 +1331,8 @@ samples the monitor gate (see `Health monitor`_) and the voted ``LOOP_CTRL``.
 For one loop type the beat then is:
 
 * cleared, when the type's enable bit is 0: the window count and sums go to
-  zero and the type's coefficient states go to their reset state (below). A
-  clear wins over a hold;
+  zero on edge E(c), and the type's coefficient states go to their reset
+  state (below) on edge E(c) + 1. A clear wins over a hold;
 * skipped, when the beat is settling (below), or the hold bit is 1, or any
   over-range bit of the beat is set, or the monitor gate is up: nothing
   changes;
@@ -1414,7 +1430,9 @@ ever see it, while the decision slots pushed the other three back.
 
 The centring slot of g_0 is followed by a snapshot cycle, which copies g_0
 into its snapshot word like any other snapshot, when every decision-driven
-gain is LOCKED in the centring slot's cycle and g_0 is not at a bound. This
+gain is LOCKED in the centring slot's cycle and g_0 is not at a bound,
+whether or not the slot stepped, and g_0 is judged on the value that the slot
+leaves. This
 keeps the snapshot of the reference gain in step with the set. The centring
 slot of s_0 has no snapshot cycle, because s_0 takes its snapshots from its
 own loop state like s_1 to s_3.

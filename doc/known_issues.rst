@@ -339,8 +339,3 @@ not run yet.
        is a single copy by design and only that frame changes, but
        ``chan_upset_data`` flips only the low 16 bits of a component so that
        the assertions stay quiet.
-   * - counters and alarms follow their events one edge late
-     - ``UPSETS`` counts a disagreeing cycle one edge after it, and the
-       other counters and alarms one edge after the unit's event, because the
-       events are registered before the counters for timing. The tests read
-       the counters after the traffic has drained.

@@ -276,7 +276,8 @@ position 0 and ``tlast`` at position L - 1, and checks every beat as follows.
      - Result
    * - ``tuser[0]`` and ``tuser[1]``, at any position
      - break: the beat becomes the new anchor and ``BREAKS`` counts it, with
-       no alarm and no alignment error (also while waiting for an anchor)
+       no alarm and no alignment error (also while waiting for an anchor, but
+       not while the block is disabled)
    * - ``tuser[0]`` without ``tuser[1]`` at a position other than 0
      - alignment error: the beat becomes the new anchor
    * - no ``tuser[0]`` at position 0
@@ -317,7 +318,10 @@ dropped on that port. None of its beats are sent, ``DROPSn`` counts it and
 is admitted as soon as a slot is free. A group with no enabled channel on a
 port is neither admitted nor counted there.
 
-A full slot is sent when the port has sent every older slot. Its enabled
+A full slot is sent when the port has sent every older slot, so with an older
+group still being sent, a group's first beat can follow the older group's last
+beat from cycle l + ``LATENCY_CYCLES`` on, l being the cycle in which the
+group's last input beat is accepted. Its enabled
 channels go out in increasing channel order, one beat per channel, with
 ``tuser`` on the first beat and ``tlast`` on the last. A beat holds the 8
 samples of one channel from the group's 8 frames. ``tvalid`` stays high and
@@ -364,7 +368,9 @@ cycle in which its value is taken.
        cycle t + 1 with ``tuser[0]`` is the new anchor
    * - ``BLOCK_LEN``
      - from cycle t + 1, on the position count as it stands; the count is not
-       restarted
+       restarted, and a count already past the new L - 1 runs on to 1023 and
+       wraps to 0, so the next ``tuser[0]`` is an alignment error and the new
+       anchor
 
 Admission of a group on a port happens in cycle a + ``ADMIT_CYCLES``. A slot
 whose last beat was taken by ``tready`` in cycle u is free from cycle u + 1.
@@ -554,6 +560,27 @@ enabled in its group's latched mask, whose I or Q was limited, whether or not
 the group is later dropped on its port. ``UPSETS`` counts the cycles in which
 any triplicated register has a copy that differs from its vote. A counter
 clear and a count on one edge leave the counter at 0, so that count is lost.
+
+The units register their events once before the counters and alarms take
+them, so each count and alarm lands on a fixed edge after its event. "Counts
+in cycle x" below means that the count and the alarm are taken on the edge
+that ends cycle x, and the new value is read from cycle x + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter and alarm
+     - Counts in cycle
+   * - ``ALIGN_ERRORS`` and ``ALARM.ALIGN``, ``BREAKS``
+     - b + 2, for a beat accepted in cycle b
+   * - ``DROPSn`` and ``ALARM.OVERFLOWn``
+     - a + ``ADMIT_CYCLES`` + 1, for a group refused in its admission cycle
+       a + ``ADMIT_CYCLES``
+   * - ``SATURATIONS`` and ``ALARM.SATURATION``
+     - f + 29 for the frame's even channels and f + 30 for its odd channels,
+       f being the cycle in which the frame's last input beat is accepted
+   * - ``UPSETS``
+     - c + 1, for a cycle c in which a copy disagrees with its vote
 
 Each ``ALARM`` bit is set by its event and stays set until a write of 1 clears
 it. A set and a clear of the same bit on one edge leave it set. ``ALARM``

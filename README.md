@@ -173,7 +173,7 @@ skew).
 | A single upset in one TMR copy changes no output sample | pass | pass | `make test` (`upset_*`, `scrub_single`) |
 | Coefficients stay inside their clamps | pass | pass | `make test` (`lms_runaway`, `lms_runaway_locked`, step checker) |
 | Between lock and loss of lock, whole blocks of L beats with `tuser` and `tlast`, no sample lost or duplicated | pass | pass | `make test` (`stream_*`, `reset_*`), `make formal` (`fifo`) |
-| `tuser[1]` on the first block after lock, a dropped block or a reset of either domain, and on no other block | pass | pass | `make test` (`stream_break_*`, the checkers of both FIFO sides), `make formal` (`fifo`) |
+| `tuser[1]` on the first block after lock (unless it starts with the beat right after the last beat of the block written before it), a dropped block or a reset of either domain, and on no other block | pass | pass | `make test` (`stream_break_*`, the checkers of both FIFO sides), `make formal` (`fifo`) |
 | Input-to-FIFO latency at most 14 converter cycles | 12 | 7 | `make test` (`dp_latency`) |
 | Correction error within 1 LSB of the floating-point model | 0.24 LSB | 0.05 LSB | `make test` (`dp_float`) |
 | Lock of every loop type within 2^21 = 2,097,152 samples, top level, worst of 8 seeds | offset 625,376, gain 1,315,856, skew 855,536 | run to 2^30 not finished (the class testbench row below has GO) | `make spurs SPUR_SEEDS=8` (and `lms_converge` in `make test`) |
