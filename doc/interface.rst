@@ -1045,11 +1045,22 @@ Alarms
 
 Each ``ALARM`` bit is set by its event and stays set until it is cleared by a
 write of 1 under its byte strobe (bits 7:0 under ``pstrb[0]``, bits 11:8
-under ``pstrb[1]``). Converter-side events (every alarm but underflow) reach
-the system domain through a status copy that is repeated continuously.
-Several events of one kind between two copies raise the alarm once, and never
-zero times. A set and a write-one-to-clear of the same alarm bit in one cycle
-leave it set. A reset of either domain raises no alarm by itself.
+under ``pstrb[1]``). A set and a write-one-to-clear of the same alarm bit in
+one cycle leave it set. A reset of either domain raises no alarm by itself.
+
+Converter-side events (every alarm but underflow) reach the system domain
+through a status copy that is repeated continuously. Several events of one
+kind between two copies raise the alarm once, and never zero times. With both
+domains out of reset and linked, a converter-side event sets its ``ALARM``
+bit within 9 ``adc_clk`` cycles and 12 ``sys_clk`` cycles of the ``adc_clk``
+edge on which its unit registers it (for an over-range event, the edge that
+samples the beat). Converter-side accesses in flight do not lengthen this,
+because the status copy has a handshake of its own. The first copy that the
+system side takes after a reset of either domain only sets its baseline, so
+the events it carries are sent again with the next copy, one copy cycle (9
+``adc_clk`` and 8 ``sys_clk`` cycles) later. Events are cleared with the
+converter domain before they are copied, so an event in the last 18
+``adc_clk`` cycles before a converter reset may raise no alarm.
 
 ``ALARM`` bits are set whatever the mask. ``alarm_irq`` is the OR of
 ``ALARM & ALARM_MASK``, registered, so it follows a change of either register
@@ -1063,12 +1074,15 @@ Status word
 The ``status`` port and the ``STATUS`` register carry the same value, whose
 fields are listed under `Register fields`_. The frame lock, loop, monitor and
 over-range fields come from the latest status copy, so they lag the converter
-domain by a few cycles of each clock. ``CONV_STATUS`` holds the same copy.
-Until the first copy after a system reset arrives they read 0, which shows
-the gate down although it starts up. While the converter domain is in reset
-they keep the last copy received. ``LEVEL``, ``UNDERFLOW``, ``OVERFLOW``,
-``CONV_READY`` and ``STREAM_ACTIVE`` are system-side values, one ``sys_clk``
-cycle old.
+domain. With both domains out of reset and linked, a converter state reaches
+``CONV_STATUS`` within 9 ``adc_clk`` cycles and 12 ``sys_clk`` cycles of the
+``adc_clk`` edge on which it changes, and ``STATUS`` and the ``status`` port
+one ``sys_clk`` edge later, whatever converter-side accesses are in flight.
+``CONV_STATUS`` holds the same copy. Until the first copy after a system reset
+arrives they read 0, which shows the gate down although it starts up. While
+the converter domain is in reset they keep the last copy received. ``LEVEL``,
+``UNDERFLOW``, ``OVERFLOW``, ``CONV_READY`` and ``STREAM_ACTIVE`` are system-
+side values, one ``sys_clk`` cycle old.
 
 Resets
 ------
