@@ -120,8 +120,12 @@ VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 +
 VERILATOR_FAIL_RE = %(Error|Fatal)
 VERILATOR_TEST_BUILD = $(VERILATOR_BUILD) --coverage-line --coverage-user dv/coverage.vlt -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 VERILATOR_TEST_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{build}/{tag}.dat
-TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --known $(TESTS)/known_issues.list \
-  --known $(CHAN_TESTS)/known_issues.list
+TEST_OPTIONS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+# Each known-issue list is passed only when its own lists run, because the runner stops on a line
+# that names no run it was given. The channelizer's also covers the chained bench, which runs in the
+# simulator half only. $(1) holds the lists that the channelizer's known-issue list covers.
+KNOWN_OPTIONS = $(if $(TOP_LISTS),--known $(TESTS)/known_issues.list) \
+  $(if $(strip $(1)),--known $(CHAN_TESTS)/known_issues.list)
 VERILATOR_BUILD_TIMEOUT ?= 3600
 # The long robust runs take several times longer in Verilator than in the simulator
 VERILATOR_TEST_TIMEOUT ?= 900
@@ -142,11 +146,13 @@ test: test-sim test-verilator
 	@$(RUN_TESTS) summary $(TEST_SIM_DIR) $(TEST_VERILATOR_DIR)
 
 test-sim:
-	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) $(TEST_OPTIONS) $(SIM_TEST_OPTIONS) $(SIM_BENCHES) \
+	@$(RUN_TESTS) run --out $(TEST_SIM_DIR) --simulator sim $(TEST_OPTIONS) \
+	  $(call KNOWN_OPTIONS,$(CHAN_LISTS) $(CHAIN_LISTS)) $(SIM_TEST_OPTIONS) $(SIM_BENCHES) \
 	  --run-cmd '$(SIM_TEST_RUN)' --fail-re '$(SIM_FAIL_RE)' || true
 
 test-verilator:
-	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) $(TEST_OPTIONS) --timeout $(VERILATOR_TEST_TIMEOUT) \
+	@$(RUN_TESTS) run --out $(TEST_VERILATOR_DIR) --simulator verilator $(TEST_OPTIONS) \
+	  $(call KNOWN_OPTIONS,$(CHAN_LISTS)) --timeout $(VERILATOR_TEST_TIMEOUT) \
 	  $(BENCHES) --build-timeout $(VERILATOR_BUILD_TIMEOUT) --build-cmd '$(VERILATOR_TEST_BUILD)' --run-cmd '$(VERILATOR_TEST_RUN)' \
 	  --fail-re '$(VERILATOR_FAIL_RE)' || true
 

@@ -27,7 +27,7 @@ converge:
 	  --fail-re '$(VERILATOR_FAIL_RE)' || status=$$?; \
 	printf $(PERF_ROW) test variant seed result seconds figures; \
 	tail -n +2 $(PERF_OUT)/$@/run/results.tsv | \
-	tr '\t' '\037' | while IFS=$$'\037' read -r bench name variant seed verdict known seconds reason log; do \
+	tr '\t' '\037' | while IFS=$$'\037' read -r bench name variant seed simulator verdict known seconds reason log; do \
 	  figures=$$(grep -h -E '^PERF lock samples:|^worst interleaving spur:' "$$log" 2>/dev/null | \
 	    sed -e 's/^PERF lock samples: //' -e 's/^worst interleaving spur: //' | tr '\n' ' ') || true; \
 	  printf $(PERF_ROW) "$$name" "$$variant" "$$seed" "$$verdict" "$$seconds" "$${figures:-$$reason}"; \

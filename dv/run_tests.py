@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Runs test lists in parallel and judges each log. `run` builds each bench once per variant,
 runs every listed test under a wall-clock limit and writes results.tsv; a test passes only on exit
-code 0 with a TEST PASSED line and no TEST FAILED or error line, and known issues are run and
-reported without failing. `summary` adds up the results of one or more runs."""
+code 0 with a TEST PASSED line and no TEST FAILED or error line. A run that a known-issue line
+names, by its list line and simulator, is reported without failing. `summary` adds up the results
+of one or more runs."""
 import argparse
 import concurrent.futures as futures
 import os
@@ -18,7 +19,9 @@ from pathlib import Path
 # Variant word of a list line and the VARIANT parameter it gives the bench; chan is the
 # channelizer, which has one build
 VARIANTS = {"gos": 1, "go": 0, "chan": 2}
-FIELDS = ["bench", "name", "variant", "seed", "verdict", "known", "seconds", "reason", "log"]
+# Halves of make test, as --simulator names them and known-issue lines name them
+SIMULATORS = ("sim", "verilator")
+FIELDS = ["bench", "name", "variant", "seed", "simulator", "verdict", "known", "seconds", "reason", "log"]
 
 
 class ListError(Exception):
@@ -44,25 +47,70 @@ def parse_list(path):
     return tests
 
 
+def line_key(test):
+    return (test["name"], test["variant"], test["seed"], tuple(test["plusargs"]))
+
+
+def describe(name, variant, seed, simulator="", plusargs=()):
+    text = " ".join([name, variant, "seed", str(seed)] + list(plusargs))
+    return text + (f" in {simulator}" if simulator else "")
+
+
 def parse_known(paths):
-    known = {}
+    entries = []
     for path in paths or []:
         if Path(path).exists():
-            known.update(parse_known_file(path))
-    return known
+            entries += parse_known_file(path)
+    seen = {}
+    for entry in entries:
+        for simulator in entry["simulators"]:
+            key = (entry["key"], simulator)
+            if key in seen:
+                name, variant, seed, plusargs = entry["key"]
+                raise ListError(f"{entry['where']}: waives {describe(name, variant, seed, simulator, plusargs)}"
+                                f" again, first at {seen[key]}")
+            seen[key] = entry["where"]
+    return entries
 
 
 def parse_known_file(path):
-    known = {}
+    usage = f"expected '<test> <{'|'.join(VARIANTS)}> <seed> [+plusargs] <{'|'.join(SIMULATORS)}>[,...] # reason'"
+    entries = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         if not raw.strip() or raw.strip().startswith("#"):
             continue
         body, _, reason = raw.partition("#")
         words = body.split()
-        if len(words) != 2 or words[1] not in VARIANTS or not reason.strip():
-            raise ListError(f"{path}:{number}: expected '<test> <{'|'.join(VARIANTS)}> # reason': {raw}")
-        known[(words[0], words[1])] = reason.strip()
-    return known
+        where = f"{path}:{number}"
+        if (len(words) < 4 or words[1] not in VARIANTS or not words[2].isdigit() or int(words[2]) < 1
+                or not reason.strip()):
+            raise ListError(f"{where}: {usage}: {raw}")
+        if any(not word.startswith("+") for word in words[3:-1]):
+            raise ListError(f"{where}: plusargs must start with '+': {raw}")
+        simulators = words[-1].split(",")
+        if any(s not in SIMULATORS for s in simulators) or len(set(simulators)) != len(simulators):
+            raise ListError(f"{where}: {usage}: {raw}")
+        entries.append({"key": (words[0], words[1], int(words[2]), tuple(words[3:-1])),
+                        "simulators": simulators, "reason": reason.strip(), "where": where})
+    return entries
+
+
+def waivers_for(entries, simulator, groups):
+    """Waivers of this simulator's runs. Every one must name a line of the lists given."""
+    waived = {}
+    lines = {line_key(test) for group in groups.values() for test in group["tests"]}
+    stale = []
+    for entry in entries:
+        if simulator not in entry["simulators"]:
+            continue
+        if entry["key"] not in lines:
+            name, variant, seed, plusargs = entry["key"]
+            stale.append(f"{entry['where']}: waives {describe(name, variant, seed, simulator, plusargs)},"
+                         f" which no list given runs")
+        waived[entry["key"]] = entry["reason"]
+    if stale:
+        raise ListError("\n".join(stale))
+    return waived
 
 
 def benches_from_args(args):
@@ -122,7 +170,9 @@ def do_run(args):
     shutil.rmtree(out, ignore_errors=True)
     out.mkdir(parents=True)
     fail_re = re.compile(args.fail_re)
-    known = parse_known(args.known)
+    entries = parse_known(args.known)
+    if entries and not args.simulator:
+        raise ListError("known-issue lines name a simulator, so --simulator must be given with --known")
     benches = benches_from_args(args)
 
     groups = {}
@@ -133,20 +183,21 @@ def do_run(args):
                 groups.setdefault(key, {"bench": bench, "tests": []})["tests"].append(test)
     if not groups:
         raise ListError("no test lines found in " + ", ".join(l for b in benches for l in b["lists"]))
+    waived = waivers_for(entries, args.simulator, groups)
 
     total = sum(len(group["tests"]) for group in groups.values())
     print(f"{total} tests in {len(groups)} builds, logs in {out}", flush=True)
     results = []
 
     def finish(bench, test, verdict, reason, seconds, log):
-        is_known = (test["name"], test["variant"]) in known
+        is_known = line_key(test) in waived
         row = {"bench": bench["bench"], "name": test["name"], "variant": test["variant"],
-               "seed": test["seed"], "verdict": verdict, "known": int(is_known),
-               "seconds": f"{seconds:.1f}", "reason": reason, "log": str(log)}
+               "seed": test["seed"], "simulator": args.simulator or "", "verdict": verdict,
+               "known": int(is_known), "seconds": f"{seconds:.1f}", "reason": reason, "log": str(log)}
         results.append(row)
         tag = verdict + (" (known issue)" if is_known else "")
-        print(f"{tag:20} {bench['bench']:14} {test['name']} {test['variant']} seed {test['seed']}"
-              f"  {seconds:.1f}s {reason}", flush=True)
+        run = describe(test["name"], test["variant"], test["seed"], row["simulator"], test["plusargs"])
+        print(f"{tag:20} {bench['bench']:14} {run}  {seconds:.1f}s {reason}", flush=True)
 
     def run_one(key, index, test):
         group = groups[key]
@@ -189,6 +240,10 @@ def do_run(args):
     return 0 if all(r["verdict"] == "PASS" or r["known"] for r in results) else 1
 
 
+def describe_row(row):
+    return describe(row["name"], row["variant"], row["seed"], row["simulator"])
+
+
 def do_summary(args):
     rows, missing = [], []
     for directory in args.dirs:
@@ -203,12 +258,10 @@ def do_summary(args):
     known = [r for r in rows if r["known"] == "1"]
     print("\nSummary")
     for row in failed:
-        print(f"  FAILED {row['suite']} {row['bench']} {row['name']} {row['variant']} seed {row['seed']}:"
-              f" {row['reason']} ({row['log']})")
+        print(f"  FAILED {row['suite']} {row['bench']} {describe_row(row)}: {row['reason']} ({row['log']})")
     for row in known:
         state = "now passes" if row["verdict"] == "PASS" else "still fails: " + row["reason"]
-        print(f"  KNOWN ISSUE {row['suite']} {row['bench']} {row['name']} {row['variant']}"
-              f" seed {row['seed']}: {state}")
+        print(f"  KNOWN ISSUE {row['suite']} {row['bench']} {describe_row(row)}: {state}")
     for table in missing:
         print(f"  MISSING results {table}: that run did not complete")
     now_passing = sum(1 for r in known if r["verdict"] == "PASS")
@@ -224,6 +277,7 @@ def main():
     run.add_argument("--out", required=True)
     run.add_argument("--bench", action="append", help="name,top,files.f,list[,list...]")
     run.add_argument("--known", action="append", help="known-issue list, may be given again")
+    run.add_argument("--simulator", choices=SIMULATORS, help="the half of make test that runs")
     run.add_argument("--run-cmd", required=True)
     run.add_argument("--build-cmd")
     run.add_argument("--warm", action="store_true", help="first test of each group runs alone first")
