@@ -10,26 +10,34 @@ section at the end.
 Failing tests
 -------------
 
-The runner reads ``dv/tests/known_issues.list`` and
-``dv/chan/tests/known_issues.list``, reports their lines and does not fail on
-them.
+Each line of ``dv/tests/known_issues.list`` and
+``dv/chan/tests/known_issues.list`` names one list line (test, variant, seed
+and any plusargs) and the halves of ``make test`` it fails in (``sim``,
+``verilator`` or both). The runner reports exactly those runs as known issues
+and does not fail on them. Every other run of the same test must pass, and a
+known-issue line that names no run of the lists being run stops the runner
+with an error.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
+   * - Run
+     - Fails in
      - Reason
-   * - ``lms_clip_lane15`` (GOS, seed 643)
+   * - ``lms_clip_lane15 gos 643``
+     - simulator
      - with ``ALPHA_CFG`` at its reset value of 0.6875, s_0 moves 20 steps
        against the other skews in 40 windows of sparse clipping of lane 15,
        over the test's limit of 16. The RTL and the model agree step for
        step, and the test passed with the term off, so the alpha term's share
        from a clipped neighbour is a weakness still to be explained.
-   * - ``lms_runaway_skew0`` (GOS, seed 912)
+   * - ``lms_runaway_skew0 gos 912``
+     - simulator and Verilator
      - with the same reset value only the first of the two runaways of s_0
        that the test waits for comes within 80 windows. The RTL and the model
        agree. The stimulus was sized with the term off.
-   * - ``chan_stall_budget``
+   * - ``chan_stall_budget chan 181``
+     - simulator and Verilator
      - the plan's 32 cycles of ``tready`` low, see the channelizer's section.
 
 Targets missed

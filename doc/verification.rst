@@ -120,8 +120,10 @@ The test lists are ``dv/tests/*.list``, one run per line with its variant,
 seed and any plusargs. ``make test`` runs every line in the simulator,
 starting from X, and again in Verilator, starting from a random initial
 state, on the build that also counts coverage (below). The long runs of
-``perf.list`` stay out of it, and a line of ``known_issues.list`` may fail
-without failing the target.
+``perf.list`` stay out of it. A run may fail without failing the target only
+if ``known_issues.list`` names its list line and the half it fails in, for
+example ``lms_clip_lane15 gos 643 sim`` (the halves are ``sim`` and
+``verilator``).
 
 .. list-table::
    :header-rows: 1

@@ -299,8 +299,9 @@ them beside Elbeuf-TIADC's lists. To run a few, write them into a list in a
 folder of your own and pass ``CHAN_TESTS=<folder>`` (and ``TESTS`` pointing at
 a folder with no lists, to leave Elbeuf-TIADC's out). The chained bench's list
 is ``dv/chan/chain/chain.list`` (``CHAIN_TESTS=<folder>`` to replace it). A
-failing test that stays open, the chained bench's included, is listed in
-``dv/chan/tests/known_issues.list`` with its reason.
+failing run that stays open, the chained bench's included, is listed in
+``dv/chan/tests/known_issues.list`` by its list line and the half it fails in
+(``sim`` or ``verilator``), with its reason.
 
 Results
 -------
