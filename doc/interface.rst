@@ -1132,7 +1132,7 @@ delay. Within 5 ``sys_clk`` cycles after ``adc_rst_n`` falls the read side has
 emptied the FIFO, and ``STATUS`` reads ``LEVEL`` 0 and ``CONV_READY`` 0. Once
 both domains are out of reset, the FIFO sides and the register bridge have
 linked up again, and ``CONV_READY`` reads 1, within 8 ``adc_clk`` and 13
-``sys_clk`` cycles after a converter reset, and within 9 ``adc_clk`` and 9
+``sys_clk`` cycles after a converter reset, and within 13 ``adc_clk`` and 13
 ``sys_clk`` cycles after a system reset. After a converter reset, the first block on the stream starts with
 ``axis_tuser`` at a frame start after lock has been regained. After a system
 reset, it starts at a frame start after the FIFO sides have linked up
