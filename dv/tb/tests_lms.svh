@@ -2398,6 +2398,120 @@ task automatic lms_skew_alpha(elb_env env);
   lms_tb_finish(env);
 endtask
 
+// A coefficient that locked at its clamp and has dropped a gear runs away. o_k starts one
+// acquisition step inside the clamp with a mismatch far past it, so every step is clamped. A lock
+// block of two steps with a bound of two locks it on its second step, a dwell of one step climbs
+// the gears, and the change block of 16 one-way steps ends in a drop, so DROPS is above zero when
+// the clamp run reaches RUNAWAY_CFG. The runaway restores the snapshot, raises the alarm and
+// returns the state to reset, drop count included.
+task automatic lms_runaway_after_drops(elb_env env);
+  int k;
+  int c;
+  int sign;
+  int unsigned drops_seen;
+  int unsigned drop_count_before;
+  bit locked_before;
+  longint limit;
+  longint snapshot;
+  longint expected;
+  elb_lms_event_t runaway;
+  bit [31:0] acquisition;
+  bit [31:0] track;
+  bit [31:0] alarm;
+  bit [31:0] value;
+  bit [31:0] state_value;
+  bit [31:0] gear_value;
+
+  k = $urandom_range(3);
+  c = COEF_OFFSET0 + k;
+  sign = $urandom_range(1) ? 1 : -1;
+  env.conv.clear_mismatch();
+  env.conv.noise_rms = 0.5;
+  env.conv.offset_error[k] = sign * 100.0;
+  $display("lms: offset %0d pushed towards %0d LSB from one step inside the clamp", k, sign * 100);
+  lms_tb_setup(env, 12);
+
+  // An offset on one sub-converter alone looks like tones at fs/4 and fs/2 to the monitor
+  lms_tb_write(env, REG_MON_LEVEL, 32'h00FF_0000);
+  acquisition = env.lms_model.store[TB_WORD_LOOP_ACQ];
+  acquisition[4:0] = 5'd12;
+  track = env.lms_model.store[TB_WORD_LOOP_TRACK];
+  track[4:0] = 5'd20;
+  lms_tb_write(env, REG_LOOP_ACQ, acquisition);
+  lms_tb_write(env, REG_LOOP_TRACK, track);
+  lms_tb_write(env, TB_REG_DWELL_CFG, 32'h0010_0401);
+  lms_tb_write(env, REG_LOCK_CFG, 32'h0200_0202);
+  lms_tb_write(env, TB_REG_CHANGE_CFG, {4'h0, 12'd1, 4'h0, 12'd16});
+  lms_tb_write(env, REG_RUNAWAY_CFG, 32'd30);
+  lms_tb_write(env, lms_tb_coef_addr(c), 32'(sign * (OFFSET_MAX - 256)));
+  snapshot = sign * 20480;
+  lms_tb_write(env, lms_tb_coef_addr(c) + APB_ADDR_W'(4 * TB_WORD_SNAP0), 32'(snapshot));
+  lms_tb_write(env, REG_ALARM, (32'h1 << ALARM_RUNAWAY) | (32'h1 << TB_ALARM_DROP));
+  drops_seen = env.lms_model.drop_events.size();
+  lms_tb_write(env, REG_LOOP_CTRL, lms_tb_ctrl(3'b001));
+
+  // A drop of o_k, seen in LOOP_GEAR and ALARM well before the clamp run ends
+  limit = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (env.conv.next_beat() < limit) begin
+    while (drops_seen < env.lms_model.drop_events.size() &&
+           env.lms_model.drop_events[drops_seen].c != c)
+      drops_seen++;
+    if (drops_seen < env.lms_model.drop_events.size()) break;
+    @(posedge env.adc_vif.clk);
+  end
+  if (drops_seen >= env.lms_model.drop_events.size()) begin
+    env.fail("lms: no drop of the clamped coefficient in the model; stimulus error");
+  end else begin
+    $display("lms: drop of coefficient %0d at gear %0d on edge %0d, clamp run %0d", c,
+             env.lms_model.drop_events[drops_seen].gear_before,
+             env.lms_model.drop_events[drops_seen].edge_number, env.lms_model.state[c].clamp_run);
+    lms_tb_read_loop(env, c, state_value, gear_value, "after the drop");
+    if (gear_value[7:4] == 0 || !state_value[0])
+      env.fail($sformatf("lms: after a drop of coefficient %0d: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                         c, state_value, gear_value));
+    lms_tb_read(env, REG_ALARM, alarm);
+    if (!alarm[TB_ALARM_DROP]) env.fail($sformatf("lms: ALARM 0x%08h after a drop", alarm));
+    if (alarm[ALARM_RUNAWAY])
+      env.fail($sformatf("lms: ALARM 0x%08h shows a runaway before the clamp run ended", alarm));
+  end
+
+  // The runaway, with the drop count it ended
+  drop_count_before = 0;
+  locked_before = 1'b0;
+  limit = env.conv.next_beat() + 40 * VOTE_WINDOW;
+  while (env.lms_model.runaway_events.size() == 0 && env.conv.next_beat() < limit) begin
+    drop_count_before = env.lms_model.state[c].drop_count;
+    locked_before = env.lms_model.state[c].locked;
+    @(posedge env.adc_vif.clk);
+  end
+  if (env.lms_model.runaway_events.size() == 0) begin
+    env.fail("lms: no runaway in the model; stimulus error");
+  end else begin
+    runaway = env.lms_model.runaway_events[0];
+    $display("lms: runaway of coefficient %0d on edge %0d, LOCKED %0b, gear %0d, drop count %0d",
+             runaway.c, runaway.edge_number, locked_before, runaway.gear_before,
+             drop_count_before);
+    if (runaway.c != c || drop_count_before == 0 || !locked_before)
+      env.fail("lms: the runaway was not of the locked coefficient with drops; stimulus error");
+
+    // Restored from the snapshot, with the state at reset
+    expected = elb_lms_model::limit(snapshot, elb_lms_model::coef_low(c), elb_lms_model::coef_high(c));
+    lms_tb_read(env, lms_tb_coef_addr(c), value);
+    if (value != 32'(expected) || value != env.lms_model.store[tb_coef_word(c)])
+      env.fail($sformatf("lms: coefficient %0d reads 0x%08h after the runaway, snapshot 0x%08h, model 0x%08h",
+                         c, value, 32'(expected), env.lms_model.store[tb_coef_word(c)]));
+    lms_tb_read_loop(env, c, state_value, gear_value, "after the runaway");
+    if (state_value != {19'd0, 5'(env.lms_model.acq_exponent(LOOP_OFFSET)), 8'd0} || gear_value != 0)
+      env.fail($sformatf("lms: after the runaway of coefficient %0d: LOOP_STATE 0x%08h LOOP_GEAR 0x%08h",
+                         c, state_value, gear_value));
+    env.wait_adc(100);
+    lms_tb_read(env, REG_ALARM, alarm);
+    if (!alarm[ALARM_RUNAWAY]) env.fail($sformatf("lms: ALARM 0x%08h after a runaway", alarm));
+  end
+  lms_tb_check_registers(env, "after the runaway");
+  lms_tb_finish(env);
+endtask
+
 task automatic lms_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -2436,6 +2550,7 @@ task automatic lms_run_test(string name, elb_env env, output bit known);
     "lms_sys_reset": lms_sys_reset(env);
     "lms_centre_band_write": lms_centre_band_write(env);
     "lms_adc_reset_sequence": lms_adc_reset(env, 1'b1);
+    "lms_runaway_after_drops": lms_runaway_after_drops(env);
     default: known = 1'b0;
   endcase
 endtask

@@ -1085,6 +1085,124 @@ task automatic stream_break_resets(elb_env env);
   if (env.sb.marks_wrong != 0) env.fail($sformatf("stream: %0d blocks with a wrong break mark", env.sb.marks_wrong));
 endtask
 
+// Lock lost and regained inside one admitted block, as L 32 M 1 goes to L 1 M 1. FRAME_CFG lands
+// a beat or two into a block, which leaves a drop pending at the next boundary, and a moved pulse at
+// offset p of the block comes first. It cancels the drop, anchors L 1 M 1, and a pulse on every
+// beat after it declares lock four beats on. Every locked beat is then a frame start. Those up to
+// the old block's last beat are barred, so with p up to 28 the first block written is the one
+// right after the old block and carries no break mark. With p from 29 on, lock comes after the
+// old block has ended, the beats in between are not written, and the first block is marked.
+task automatic stream_break_relock_inside_block(elb_env env);
+  lms_tb_delays_t delays;
+  int unsigned offsets[$];
+  int unsigned contiguous_hits;
+  int unsigned skipped_hits;
+  int unsigned retries;
+  int unsigned gap_marks_before;
+  int unsigned overlaps_before;
+  int unsigned losses_before;
+  longint unsigned start;
+  longint unsigned moved;
+  longint unsigned landed;
+  longint unsigned landing_beat;
+  longint unsigned lock_beat;
+  longint unsigned first_block;
+  bit mark_expected;
+  bit [31:0] value;
+  bit slverr;
+
+  stream_tb_setup(env, 32, 1, 1'b1);
+  env.sb.drops_forbidden = 1'b1;
+  stream_tb_ready(env, 100);
+  lms_tb_learn_delays(env, delays);
+  value = elb_frame_model::cfg_pack(1, 1);
+  offsets = '{4, 27, 28, 29, 31};
+  offsets.push_back($urandom_range(13, 5));
+  offsets.push_back($urandom_range(26, 14));
+  offsets.push_back(30);
+  contiguous_hits = 0;
+  skipped_hits = 0;
+  retries = 0;
+
+  for (int round = 0; round < offsets.size(); round++) begin
+    void'(stream_tb_start_train(env, 32));
+    stream_tb_wait_lock(env, 400);
+    env.wait_adc(100 + $urandom_range(31));
+
+    // Next block start with room for the aimed write, the old train kept up to it
+    start = env.conv.next_beat() + 48;
+    start += (32 - (start - env.conv.sync_first) % 32) % 32;
+    stream_tb_wait_beat(env, start - 20);
+    moved = start + offsets[round];
+    env.conv.sync_extra[start] = 1'b1;
+    env.conv.set_sync_train(moved, 1);
+    gap_marks_before = env.sb.marks_after_gap;
+    overlaps_before = env.frame_model.s.overlap_starts;
+    losses_before = env.frame_model.loss_beats.size();
+
+    lms_tb_aimed_write(env, delays, start + 2 + env.frame_model.lag, REG_FRAME_CFG, value, landed);
+    if (landed == 0) begin
+      env.fail("stream: a FRAME_CFG write never reached the store probe");
+      break;
+    end
+    env.frame_model.cfg_write(value, landed, landed);
+    landing_beat = landed - env.frame_model.lag;
+
+    // Lock back, and the first blocks after the old one on the stream
+    lock_beat = moved + LOCK_AGREEMENTS;
+    stream_tb_wait_beat(env, lock_beat + 96);
+    $display("stream: block at %0d, FRAME_CFG L 1 M 1 on beat %0d, moved pulse at offset %0d, lock on beat %0d",
+             start, landing_beat, offsets[round], lock_beat);
+    // A write that misses the block leaves a round the scoreboard still checks, and is tried again
+    if (landing_beat < start || landing_beat >= moved) begin
+      $display("stream: the write missed the block, round checked by the scoreboard only");
+      if (retries < 4) begin
+        offsets.push_back(offsets[round]);
+        retries++;
+      end
+    end else begin
+      first_block = lock_beat > start + 32 ? lock_beat : start + 32;
+      mark_expected = first_block != start + 32;
+      if (env.frame_model.loss_beats.size() != losses_before + 1 ||
+          env.frame_model.loss_beats[losses_before] != moved || !env.frame_model.loss_alarm[losses_before])
+        env.fail($sformatf("stream: the model did not lose lock with an alarm at the moved pulse %0d; stimulus error",
+                           moved));
+      if (env.frame_model.lock_beats.size() == 0 || env.frame_model.lock_beats[$] != lock_beat)
+        env.fail($sformatf("stream: the model did not lock on beat %0d; stimulus error", lock_beat));
+      if ((lock_beat < start + 32) != (env.frame_model.s.overlap_starts > overlaps_before))
+        env.fail($sformatf("stream: %0d starts inside the open block in the model, lock on beat %0d; stimulus error",
+                           env.frame_model.s.overlap_starts - overlaps_before, lock_beat));
+
+      // Every beat of the old block once, then nothing until the first block after it
+      for (longint unsigned beat = start; beat < first_block + 4; beat++) begin
+        if (env.sb.observed.exists(beat) != (beat < start + 32 || beat >= first_block))
+          env.fail($sformatf("stream: beat %0d %s on the stream, old block at %0d, first block after it at %0d",
+                             beat, env.sb.observed.exists(beat) ? "is" : "is not", start,
+                             first_block));
+      end
+      if (env.sb.marks_after_gap - gap_marks_before != int'(mark_expected))
+        env.fail($sformatf("stream: %0d break marks for a gap with the first block at %0d, expected %0d",
+                           env.sb.marks_after_gap - gap_marks_before, first_block, mark_expected));
+      if (mark_expected) skipped_hits++;
+      else contiguous_hits++;
+    end
+
+    // Back to L 32 M 1 away from any pulse
+    env.conv.sync_enable = 1'b0;
+    env.wait_adc(40);
+    stream_tb_write_frame_cfg(env, 32, 1, slverr);
+    if (slverr) env.fail("stream: FRAME_CFG write refused in SEARCH");
+    env.wait_adc(40);
+  end
+  $display("stream: %0d rounds with the first block right after the old one, %0d with beats skipped",
+           contiguous_hits, skipped_hits);
+  if (contiguous_hits == 0 || skipped_hits == 0)
+    env.fail("stream: a kind of relock was never reached; stimulus error");
+  stream_tb_finish(env);
+  if (env.sb.marks_wrong != 0)
+    env.fail($sformatf("stream: %0d blocks with a wrong break mark", env.sb.marks_wrong));
+endtask
+
 task automatic stream_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1106,6 +1224,7 @@ task automatic stream_run_test(string name, elb_env env, output bit known);
     "stream_cfg_pending_moved": stream_cfg_pending_moved(env);
     "stream_break_lock_drop": stream_break_lock_drop(env);
     "stream_break_resets": stream_break_resets(env);
+    "stream_break_relock_inside_block": stream_break_relock_inside_block(env);
     default: known = 1'b0;
   endcase
 endtask
