@@ -98,6 +98,27 @@ from adding v into the product sum before the shift: v sits above the 16
 dropped bits, so sat16(v + ((s·d + 2^15) >>> 16)) equals
 sat16((s·d + 2^15 + v·2^16) >>> 16).
 
+Ingress
+-------
+
+``elb_ingress`` holds the port register, which is stage 1 of the datapath,
+and the over-range capture behind ``OVR_CAPTURE``. The lanes' over-range bits
+are folded per sub-converter (lane i into sub-converter i mod 4) and set the
+sticky capture, an ``elb_tmr_reg`` that the register bridge clears by
+write-one-to-clear. A set wins over a clear of the same bit on one edge. The
+OR of all 16 bits is the over-range alarm event of the beat.
+
+Like the rest of the datapath, the port register has no reset. The domain
+leaves reset on the second edge after ``adc_rst_n`` rises, so on the first
+edge out of reset (edge 3) the register still holds the beat of edge 2, which
+was sampled in reset. A settled flag, an ``elb_tmr_reg`` cleared by the
+reset, rises on edge 3 and gates the over-range bits into the capture and the
+event. The first beat they take is therefore the beat of edge 3, captured on
+edge 4. The flags that travel down the pipeline with their beat are not
+gated here, because their consumers already skip the beats sampled in reset:
+the aligner with its settle counter, the monitor with a settled flag of its
+own, and the estimator through the monitor's gate, which is up after reset.
+
 Protected state
 ---------------
 

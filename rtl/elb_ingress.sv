@@ -23,6 +23,8 @@ module elb_ingress
 
   raw_beat_t                 beat_s1;
   beat_flags_t               flags_s1;
+  logic                      settled_q;
+  logic        [  LANES-1:0] over_range_s1;
   logic        [SUBADCS-1:0] over_range_sub_s1;
   logic        [SUBADCS-1:0] sticky_clear;
   logic        [SUBADCS-1:0] sticky_d;
@@ -36,11 +38,28 @@ module elb_ingress
     flags_s1.frame_sync <= adc_frame_sync;
   end
 
+  // The port register has no reset, so up to the first edge out of reset it holds a beat
+  // sampled while the domain was in reset. The settled flag rises on that edge, and the
+  // capture and the alarm event take the over-range bits only once it is up. The stages
+  // downstream keep their own settle counts for the flags that travel with the beat.
+  elb_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_settled (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(!settled_q),
+      .d     (1'b1),
+      .q     (settled_q)
+  );
+
+  assign over_range_s1 = settled_q ? flags_s1.over_range : '0;
+
   // Over-range per sub-converter
   always_comb begin
     over_range_sub_s1 = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      over_range_sub_s1[lane%SUBADCS] = over_range_sub_s1[lane%SUBADCS] | flags_s1.over_range[lane];
+      over_range_sub_s1[lane%SUBADCS] = over_range_sub_s1[lane%SUBADCS] | over_range_s1[lane];
     end
   end
 
@@ -63,6 +82,6 @@ module elb_ingress
   assign ingress_og_beat_s1        = beat_s1;
   assign ingress_og_flags_s1       = flags_s1;
   assign ingress_status_over_range = sticky_q;
-  assign ingress_alarm_over_range  = |flags_s1.over_range;
+  assign ingress_alarm_over_range  = |over_range_s1;
 
 endmodule

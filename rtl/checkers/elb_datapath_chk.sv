@@ -38,6 +38,8 @@ module elb_datapath_chk
   logic        [  RUN_W-1:0] known_run_q;
   logic        [  RUN_W-1:0] settle_q;
   logic                      settled;
+  logic                      port_beat_live;
+  logic                      capture_live;
   logic                      out_identity;
   out_beat_t                 port_identity_beat;
 
@@ -78,6 +80,11 @@ module elb_datapath_chk
   );
   assign active = reset_vote(rst_n);
   assign settled = settle_q == RUN_FULL;
+
+  // The port register holds a beat sampled in reset until the first edge out of reset, and
+  // the capture shows the first beat taken one edge after that
+  assign port_beat_live = settle_q != '0;
+  assign capture_live = settle_q > RUN_W'(1);
 
   always_ff @(posedge clk) begin
     if (!active) begin
@@ -125,22 +132,31 @@ module elb_datapath_chk
   ))
   else $error("datapath output has unknown bits");
 
-  // Over-range event and capture
+  // Over-range event and capture, from the first beat sampled out of reset
+  a_event_reset_beat :
+  assert property (@(posedge clk) disable iff (!active) !port_beat_live |-> !over_range_event)
+  else $error("over-range event from a beat sampled in reset");
+
   a_event :
-  assert property (@(posedge clk) disable iff (!active) settled |-> over_range_event == |$past(
+  assert property (@(posedge clk) disable iff (!active)
+      port_beat_live |-> over_range_event == |$past(
       adc_over_range
   ))
   else $error("over-range event does not match the registered beat");
 
+  a_sticky_reset_beat :
+  assert property (@(posedge clk) disable iff (!active) !capture_live |-> over_range_sticky == '0)
+  else $error("over-range capture set by a beat sampled in reset");
+
   for (genvar sub = 0; sub < SUBADCS; sub++) begin : g_sub
     a_sticky_set :
-    assert property (@(posedge clk) disable iff (!active) settled && $past(
+    assert property (@(posedge clk) disable iff (!active) capture_live && $past(
         port_over_range_sub[sub], 2
     ) |-> over_range_sticky[sub])
     else $error("over-range capture %0d missed a set", sub);
 
     a_sticky_clear :
-    assert property (@(posedge clk) disable iff (!active) settled && $past(
+    assert property (@(posedge clk) disable iff (!active) capture_live && $past(
         clear_valid && clear_mask[sub]
     ) && !$past(
         port_over_range_sub[sub], 2
@@ -148,7 +164,7 @@ module elb_datapath_chk
     else $error("over-range capture %0d missed a clear", sub);
 
     a_sticky_hold :
-    assert property (@(posedge clk) disable iff (!active) settled && !$past(
+    assert property (@(posedge clk) disable iff (!active) capture_live && !$past(
         clear_valid && clear_mask[sub]
     ) && !$past(
         port_over_range_sub[sub], 2
