@@ -172,10 +172,14 @@ causes, because every cause (lock, a dropped block, a reset or link loss of
 either side) leaves at least one beat unwritten before the next admitted
 block, and a block that follows the previous one without a gap always has
 its predecessor's last beat in the admission register. Causes that meet
-therefore give exactly one mark, on the first block actually written. The
-block checker of the write side keeps its own list of causes and asserts the
-mark against it in both directions, and the stream checker asserts the mark
-on the first block after every reset or link loss of the read side.
+therefore give exactly one mark, on the first block actually written. A
+cause does not always give a mark, though. When lock is lost and regained
+inside an admitted block, the next eligible block can start on the beat after
+that block's last beat, and it follows the stream without a gap. The block
+checker of the write side asserts the mark in both directions against the
+writes it sees at the RAM port, and asserts that every gap before a written
+block start has a cause. The stream checker asserts the mark on the first
+block after every reset or link loss of the read side.
 
 Both sides have an ``elb_fifo_link`` for the reset handshake: a side in reset
 raises its request flag, the other side clears its pointers and acknowledges,

@@ -23,6 +23,7 @@ module elb_fifo_block_chk
   logic [BLOCK_LEN_W-1:0] remaining_q;
   logic                   last_beat;
   logic                   break_due_q;
+  logic                   written_q;
   logic                   start_written;
 
   // Checks start one cycle after reset
@@ -60,6 +61,15 @@ module elb_fifo_block_chk
   assign last_beat = (remaining_q == '0) ? offered_len_q == BLOCK_LEN_W'(1)
                                          : remaining_q == BLOCK_LEN_W'(1);
 
+  // Whether the beat before the one at the RAM port was written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= 1'b0;
+    end else begin
+      written_q <= wr_ram_en;
+    end
+  end
+
   // Causes of a break since the last block start written: reset, link loss, a beat offered
   // unlocked and a dropped block. The write of a block start clears it, and a cause in the
   // same cycle belongs to a later beat, so it wins.
@@ -89,18 +99,24 @@ module elb_fifo_block_chk
   assert property (@(posedge clk) disable iff (!enabled)
     wr_ram_en |-> tag.block_end == last_beat);
 
-  // Break mark on block starts only, set after every cause and only after one
+  // Break mark on block starts only, exactly when the beat before was not written. A cause
+  // does not need a mark, since lock can be lost and regained inside a block whose end the
+  // next block then follows without a gap, but a gap needs a cause.
   a_break_on_start :
   assert property (@(posedge clk) disable iff (!enabled)
     wr_ram_en && tag.after_break |-> tag.block_start);
 
-  a_break_after_cause :
+  a_break_after_gap :
   assert property (@(posedge clk) disable iff (!enabled)
-    start_written && break_due_q |-> tag.after_break);
+    start_written && !written_q |-> tag.after_break);
 
-  a_break_has_cause :
+  a_break_only_after_gap :
   assert property (@(posedge clk) disable iff (!enabled)
-    start_written && !break_due_q |-> !tag.after_break);
+    start_written && written_q |-> !tag.after_break);
+
+  a_gap_has_cause :
+  assert property (@(posedge clk) disable iff (!enabled)
+    start_written && !written_q |-> break_due_q);
 
   // Each beat written is the beat offered one cycle before
   a_beat_kept :
