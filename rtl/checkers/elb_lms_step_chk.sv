@@ -68,6 +68,7 @@ module elb_lms_step_chk
   logic        [       COEFS-1:0][   GEAR_W:0] acq_plus_gear;
   logic        [       COEFS-1:0][DWELL_W+7:0] dwell_limit;
   logic        [       COEFS-1:0]              drop_step;
+  logic        [       COEFS-1:0]              runaway_step;
   coef_fsm_t   [       COEFS-1:0]              state;
 
   assign active = reset_vote(rst_n);
@@ -264,6 +265,7 @@ module elb_lms_step_chk
       assign acq_plus_gear[coef] = '0;
       assign dwell_limit[coef]   = '0;
       assign drop_step[coef]     = 1'b0;
+      assign runaway_step[coef]  = 1'b0;
 
       a_stateless_reads_zero :
       assert property (@(posedge clk) disable iff (!active)
@@ -276,6 +278,7 @@ module elb_lms_step_chk
                                  + (GEAR_W + 1)'(state[coef].gear);
       assign dwell_limit[coef] = (DWELL_W + 8)'(cfg_dwell[LOOP_TYPE]) << state[coef].gear;
       assign drop_step[coef] = coef_step[coef] && slot_drop && !slot_runaway && !coef_reset[coef];
+      assign runaway_step[coef] = coef_step[coef] && slot_runaway && !coef_reset[coef];
 
       a_status_reserved_zero :
       assert property (@(posedge clk) disable iff (!active)
@@ -294,6 +297,10 @@ module elb_lms_step_chk
       a_reset_clears_state :
       assert property (@(posedge clk) disable iff (!active)
           coef_reset[coef] |=> coef_state[coef] == COEF_FSM_RESET);
+
+      a_runaway_clears_state :
+      assert property (@(posedge clk) disable iff (!active)
+          runaway_step[coef] |=> coef_state[coef] == COEF_FSM_RESET);
 
       a_bridge_write_resets :
       assert property (@(posedge clk) disable iff (!active)
@@ -371,9 +378,10 @@ module elb_lms_step_chk
           state[coef].drops
       ) + 1'b1));
 
+      // Only the returns to reset (a clear, an APB write, a runaway) take the count down
       a_drops_only_rise :
       assert property (@(posedge clk) disable iff (!active)
-          !coef_reset[coef] |=> state[coef].drops >= $past(
+          !coef_reset[coef] && !runaway_step[coef] |=> state[coef].drops >= $past(
           state[coef].drops
       ));
     end
