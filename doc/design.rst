@@ -98,6 +98,27 @@ from adding v into the product sum before the shift: v sits above the 16
 dropped bits, so sat16(v + ((s·d + 2^15) >>> 16)) equals
 sat16((s·d + 2^15 + v·2^16) >>> 16).
 
+Ingress
+-------
+
+``elb_ingress`` holds the port register, which is stage 1 of the datapath,
+and the over-range capture behind ``OVR_CAPTURE``. The lanes' over-range bits
+are folded per sub-converter (lane i into sub-converter i mod 4) and set the
+sticky capture, an ``elb_tmr_reg`` that the register bridge clears by
+write-one-to-clear. A set wins over a clear of the same bit on one edge. The
+OR of all 16 bits is the over-range alarm event of the beat.
+
+Like the rest of the datapath, the port register has no reset. The domain
+leaves reset on the second edge after ``adc_rst_n`` rises, so on the first
+edge out of reset (edge 3) the register still holds the beat of edge 2, which
+was sampled in reset. A settled flag, an ``elb_tmr_reg`` cleared by the
+reset, rises on edge 3 and gates the over-range bits into the capture and the
+event. The first beat they take is therefore the beat of edge 3, captured on
+edge 4. The flags that travel down the pipeline with their beat are not
+gated here, because their consumers already skip the beats sampled in reset:
+the aligner with its settle counter, the monitor with a settled flag of its
+own, and the estimator through the monitor's gate, which is up after reset.
+
 Protected state
 ---------------
 
@@ -151,10 +172,14 @@ causes, because every cause (lock, a dropped block, a reset or link loss of
 either side) leaves at least one beat unwritten before the next admitted
 block, and a block that follows the previous one without a gap always has
 its predecessor's last beat in the admission register. Causes that meet
-therefore give exactly one mark, on the first block actually written. The
-block checker of the write side keeps its own list of causes and asserts the
-mark against it in both directions, and the stream checker asserts the mark
-on the first block after every reset or link loss of the read side.
+therefore give exactly one mark, on the first block actually written. A
+cause does not always give a mark, though. When lock is lost and regained
+inside an admitted block, the next eligible block can start on the beat after
+that block's last beat, and it follows the stream without a gap. The block
+checker of the write side asserts the mark in both directions against the
+writes it sees at the RAM port, and asserts that every gap before a written
+block start has a cause. The stream checker asserts the mark on the first
+block after every reset or link loss of the read side.
 
 Both sides have an ``elb_fifo_link`` for the reset handshake: a side in reset
 raises its request flag, the other side clears its pointers and acknowledges,
