@@ -594,6 +594,516 @@ task automatic reset_tb_wait_linked(elb_env env);
   if (!status[STATUS_CONV_READY]) env.fail("reset: converter side never linked after its reset");
 endtask
 
+// CONV_READY on the status port: low within fall_limit sys_clk cycles of the call, then high
+// again within rise_limit. The system side learns of a converter reset through synchronizers, so a
+// read straight after a short pulse can still find CONV_READY high from before it.
+task automatic reset_tb_wait_ready_cycle(elb_env env, string what, int unsigned fall_limit,
+                                         int unsigned rise_limit, output int unsigned rise_cycles);
+  int unsigned cycles;
+  cycles = 0;
+  do begin
+    @(env.sys_vif.mon_cb);
+    cycles++;
+  end while (env.sys_vif.mon_cb.status[STATUS_CONV_READY] !== 1'b0 && cycles < fall_limit);
+  if (env.sys_vif.mon_cb.status[STATUS_CONV_READY] !== 1'b0)
+    env.fail($sformatf("reset: %s: CONV_READY did not fall within %0d sys_clk cycles", what, fall_limit));
+  rise_cycles = 0;
+  do begin
+    @(env.sys_vif.mon_cb);
+    rise_cycles++;
+  end while (env.sys_vif.mon_cb.status[STATUS_CONV_READY] !== 1'b1 && rise_cycles < rise_limit);
+  if (env.sys_vif.mon_cb.status[STATUS_CONV_READY] !== 1'b1)
+    env.fail($sformatf("reset: %s: CONV_READY did not rise within %0d sys_clk cycles of its fall", what,
+                       rise_limit));
+endtask
+
+// Sub-converters of a set of over-range lanes
+function automatic bit [SUBADCS-1:0] reset_tb_subs_of(bit [LANES-1:0] lanes);
+  bit [SUBADCS-1:0] subs;
+  subs = '0;
+  for (int unsigned i = 0; i < LANES; i++) if (lanes[i]) subs[i%SUBADCS] = 1'b1;
+  return subs;
+endfunction
+
+// ALARM and OVR_CAPTURE cleared, then read back once the clear has reached the status copy
+task automatic reset_tb_clear_over_range(elb_env env, string what);
+  bit [31:0] alarm;
+  bit [31:0] capture;
+  bit slverr;
+  env.apb.write(REG_ALARM, TB_ALARM_BITS, slverr);
+  if (slverr) env.fail($sformatf("reset: %s: ALARM clear returned pslverr", what));
+  env.apb.write(REG_OVR_CAPTURE, 32'hF, slverr);
+  if (slverr) env.fail($sformatf("reset: %s: OVR_CAPTURE clear returned pslverr", what));
+  env.wait_adc(60);
+  stream_tb_read(env, REG_ALARM, alarm);
+  stream_tb_read(env, REG_OVR_CAPTURE, capture);
+  if (alarm[ALARM_OVER_RANGE] !== 1'b0 || capture !== 32'h0)
+    env.fail($sformatf("reset: %s: ALARM 0x%08h, OVR_CAPTURE 0x%08h after the clear", what, alarm,
+                       capture));
+endtask
+
+// Over-range results of a flagged beat once the converter side is linked: OVR_CAPTURE at once, then
+// 100 converter cycles later ALARM and both status copies. They show exactly the expected
+// sub-converters, ALARM.OVER_RANGE is set when any is expected and clear otherwise, and alarm_irq
+// follows ALARM under the reset mask.
+task automatic reset_tb_check_over_range(elb_env env, bit [SUBADCS-1:0] expected, string what);
+  bit [31:0] capture;
+  bit [31:0] alarm;
+  bit [31:0] status;
+  bit [31:0] conv_status;
+  bit [31:0] status_port;
+  bit irq;
+
+  stream_tb_read(env, REG_OVR_CAPTURE, capture);
+  env.wait_adc(100);
+  stream_tb_read(env, REG_ALARM, alarm);
+  stream_tb_read(env, REG_STATUS, status);
+  stream_tb_read(env, REG_CONV_STATUS, conv_status);
+  @(env.sys_vif.mon_cb);
+  status_port = env.sys_vif.mon_cb.status;
+  irq = env.sys_vif.mon_cb.alarm_irq;
+
+  if (capture !== 32'(expected))
+    env.fail($sformatf("reset: %s: OVR_CAPTURE 0x%08h, expected 0x%08h", what, capture, 32'(expected)));
+  if (alarm[ALARM_OVER_RANGE] !== (expected != 0))
+    env.fail($sformatf("reset: %s: ALARM 0x%08h, OVER_RANGE expected %0b", what, alarm, expected != 0));
+  if (alarm[ALARM_FRAME] !== 1'b0 || alarm[ALARM_UNDERFLOW] !== 1'b0 || alarm[ALARM_OVERFLOW] !== 1'b0)
+    env.fail($sformatf("reset: %s: ALARM 0x%08h, no frame, underflow or overflow alarm expected", what,
+                       alarm));
+  if (irq !== |(alarm & TB_RESET_ALARM_MASK))
+    env.fail($sformatf("reset: %s: alarm_irq %0b with ALARM 0x%08h", what, irq, alarm));
+  if (status[STATUS_OVER_RANGE_LSB+:SUBADCS] !== expected ||
+      status_port[STATUS_OVER_RANGE_LSB+:SUBADCS] !== expected ||
+      conv_status[2+:SUBADCS] !== expected)
+    env.fail($sformatf(
+             "reset: %s: over-range fields of STATUS 0x%08h, status port 0x%08h, CONV_STATUS 0x%08h, expected 0x%01h",
+             what,
+             status,
+             status_port,
+             conv_status,
+             expected
+             ));
+  $display("reset: %s: OVR_CAPTURE 0x%08h, ALARM 0x%08h, STATUS 0x%08h, CONV_STATUS 0x%08h", what,
+           capture, alarm, status, conv_status);
+endtask
+
+// A converter reset pulse that holds adc_rst_n low over `low_edges` rising edges, asserted and
+// released between edges, with over-range on the beat sampled on rising edge `flag_edge` after the
+// release (0 names the last edge sampled while adc_rst_n was low). Returns the flagged beat.
+task automatic reset_tb_adc_pulse_over_range(elb_env env, int unsigned low_edges, int unsigned flag_edge,
+                                             bit [LANES-1:0] lanes, output longint unsigned flag_beat);
+  longint unsigned first_low;
+  realtime assert_delay;
+  realtime release_delay;
+
+  // Just after an edge, no pulse in the beats still in the datapath
+  stream_tb_wait_pulse_free(env, 0, 14);
+  first_low = env.conv.next_beat();
+  flag_beat = first_low + low_edges + flag_edge - 1;
+  env.conv.force_over_range[flag_beat] = lanes;
+  assert_delay  = $urandom_range(500, 10000) * 1ps;
+  release_delay = $urandom_range(1000, 11000) * 1ps;
+  #(assert_delay);
+  env.set_adc_reset(1'b1);
+  repeat (low_edges) @(posedge env.adc_vif.clk);
+  #(release_delay);
+  env.set_adc_reset(1'b0);
+  #1;
+  if (env.conv.next_beat() != first_low + low_edges || !env.conv.beats[first_low].in_reset ||
+      !env.conv.beats[first_low+low_edges-1].in_reset)
+    env.fail("reset: the converter reset did not cover the planned edges; stimulus error");
+  $display("reset: adc_rst_n low over %0d edges from beat %0d, released %.3f ns after an edge, over-range 0x%04h on edge %0d (beat %0d)",
+           low_edges, first_low, release_delay / 1ns, lanes, flag_edge, flag_beat);
+endtask
+
+// A single over-range lane on the beat sampled on the third to eighth rising edge after a short
+// converter reset. Every such beat is processed, so its sub-converter's capture bit and the
+// over-range alarm must both follow.
+task automatic reset_adc_alarm_ovr(elb_env env);
+  localparam int unsigned ROUNDS = 12;
+  longint unsigned flag_beat;
+  bit [LANES-1:0] lanes;
+  int unsigned flag_edge;
+  int unsigned low_edges;
+  int unsigned rise_cycles;
+
+  stream_tb_setup(env, 16, 1);
+  env.sb.drops_forbidden = 1'b1;
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 400);
+
+  for (int unsigned round = 0; round < ROUNDS; round++) begin
+    env.wait_adc(100 + $urandom_range(40));
+    reset_tb_clear_over_range(env, $sformatf("round %0d", round));
+    flag_edge = 3 + round % 6;
+    low_edges = 1 + (round / 6 + round) % 3;
+    lanes = LANES'(1) << $urandom_range(LANES - 1);
+    reset_tb_adc_pulse_over_range(env, low_edges, flag_edge, lanes, flag_beat);
+    reset_tb_wait_ready_cycle(env, $sformatf("round %0d", round), 32, 200, rise_cycles);
+    reset_tb_check_over_range(env, reset_tb_subs_of(lanes),
+                              $sformatf("round %0d, over-range on edge %0d after adc_rst_n", round, flag_edge));
+    stream_tb_wait_lock(env, 600);
+  end
+  stream_tb_finish(env, 1'b0);
+endtask
+
+// Over-range on every lane of a beat sampled while the converter domain is still in reset: on the
+// last edge with adc_rst_n low, or on the first or second rising edge after it rises. No such beat
+// may be captured, shown in a status copy or raise the over-range alarm.
+task automatic reset_adc_ovr_in_reset(elb_env env);
+  localparam int unsigned ROUNDS = 9;
+  longint unsigned flag_beat;
+  int unsigned flag_edge;
+  int unsigned rise_cycles;
+
+  stream_tb_setup(env, 16, 1);
+  env.sb.drops_forbidden = 1'b1;
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 400);
+
+  for (int unsigned round = 0; round < ROUNDS; round++) begin
+    env.wait_adc(100 + $urandom_range(40));
+    reset_tb_clear_over_range(env, $sformatf("round %0d", round));
+    flag_edge = 2 - round % 3;
+    reset_tb_adc_pulse_over_range(env, 1 + $urandom_range(2), flag_edge, '1, flag_beat);
+    reset_tb_wait_ready_cycle(env, $sformatf("round %0d", round), 32, 200, rise_cycles);
+    reset_tb_check_over_range(env, '0,
+                              $sformatf("round %0d, over-range on edge %0d after adc_rst_n", round, flag_edge));
+    stream_tb_wait_lock(env, 600);
+  end
+  stream_tb_finish(env, 1'b0);
+endtask
+
+// System reset pulses that hold sys_rst_n low over 0 to 6 rising edges of sys_clk while the
+// converter side runs on, with one over-range lane on the beat sampled on the first, second or
+// third rising edge of adc_clk after sys_rst_n rises. The system registers start again from their
+// reset values, and that event comes after the release, so ALARM.OVER_RANGE must be set.
+task automatic reset_sys_alarm_ovr(elb_env env);
+  localparam int unsigned MAX_LOW_EDGES = 6;
+  localparam int unsigned FLAG_EDGES = 3;
+  localparam realtime ADC_PERIOD = 12.5ns;
+  localparam realtime EDGE_MARGIN = 0.3ns;
+  realtime sys_period;
+  realtime sys_edge;
+  realtime adc_edge;
+  realtime release_time;
+  realtime assert_time;
+  realtime low_start;
+  realtime low_end;
+  realtime edge_time;
+  longint unsigned next;
+  longint unsigned flag_beat;
+  bit [LANES-1:0] lanes;
+  int unsigned low_edges;
+  int unsigned flag_edge;
+  int unsigned counted_edges;
+  int unsigned resets_before;
+  longint unsigned cycles_at_assert;
+
+  stream_tb_setup(env, 16, 1);
+  env.sb.drops_forbidden = 1'b1;
+  stream_tb_ready(env, 100);
+  void'(stream_tb_start_train(env, 16));
+  stream_tb_wait_lock(env, 400);
+
+  @(posedge env.sys_vif.clk);
+  sys_edge = $realtime;
+  @(posedge env.sys_vif.clk);
+  sys_period = $realtime - sys_edge;
+
+  for (int unsigned round = 0; round < (MAX_LOW_EDGES + 1) * FLAG_EDGES; round++) begin
+    env.wait_adc(100 + $urandom_range(40));
+    reset_tb_clear_over_range(env, $sformatf("round %0d", round));
+    low_edges = round % (MAX_LOW_EDGES + 1);
+    flag_edge = 1 + round / (MAX_LOW_EDGES + 1);
+    lanes = LANES'(1) << $urandom_range(LANES - 1);
+
+    // Release between adc_clk edges 8 and 9 from here and clear of every sys_clk edge, so the
+    // first rising edge of adc_clk after it samples beat next + 8
+    @(posedge env.sys_vif.clk);
+    sys_edge = $realtime;
+    @(posedge env.adc_vif.clk);
+    adc_edge = $realtime;
+    #1;
+    next = env.conv.next_beat();
+    do begin
+      release_time = adc_edge + 8 * ADC_PERIOD + $urandom_range(1000, 11500) * 1ps;
+      edge_time = sys_edge + real'($floor((release_time - sys_edge) / sys_period)) * sys_period;
+    end while (release_time - edge_time < 1ns || edge_time + sys_period - release_time < EDGE_MARGIN);
+
+    // edge_time is the last sys_clk edge before the release; the pin falls after the edge that
+    // leaves exactly low_edges of them inside the pulse
+    low_start = edge_time - real'(low_edges) * sys_period;
+    low_end = low_edges == 0 ? release_time : low_start + sys_period;
+    assert_time = low_start + EDGE_MARGIN + $urandom_range(1000) * 1.0e-3 * (low_end - low_start - 2 * EDGE_MARGIN);
+    flag_beat = next + 8 + flag_edge - 1;
+    env.conv.force_over_range[flag_beat] = lanes;
+    resets_before = env.apb.reset_count;
+
+    #(assert_time - $realtime);
+    env.set_sys_reset(1'b1);
+    cycles_at_assert = env.apb.cycle_count;
+    #(release_time - $realtime);
+    counted_edges = int'(env.apb.cycle_count - cycles_at_assert);
+    env.set_sys_reset(1'b0);
+    #1;
+    if (counted_edges != low_edges || env.conv.next_beat() != next + 8 || env.apb.reset_count != resets_before + 1)
+      env.fail($sformatf("reset: round %0d: sys_rst_n low over %0d sys_clk edges, planned %0d; stimulus error",
+                         round, counted_edges, low_edges));
+    $display("reset: round %0d: sys_rst_n low for %.3f ns over %0d sys_clk edges, over-range 0x%04h on adc_clk edge %0d after the release (beat %0d)",
+             round, (release_time - assert_time) / 1ns, low_edges, lanes, flag_edge, flag_beat);
+
+    reset_tb_wait_linked(env);
+    reset_tb_check_over_range(env, reset_tb_subs_of(lanes),
+                              $sformatf("round %0d, over-range on edge %0d after sys_rst_n", round, flag_edge));
+  end
+  stream_tb_finish(env, 1'b0);
+endtask
+
+// A legal value of a converter register other than its reset value and `other`, in the form a
+// read returns
+function automatic bit [31:0] reset_tb_legal_value(elb_env env, bit [APB_ADDR_W-1:0] addr,
+                                                    bit [31:0] other);
+  elb_reg_info_t info;
+  bit [31:0] value;
+  void'(env.reg_model.lookup(addr, info));
+  do begin
+    case (info.check)
+      CHECK_GAIN: value = 32'($urandom_range(GAIN_MAX, GAIN_MIN));
+      CHECK_OFFSET: value = 32'($urandom_range(2 * OFFSET_MAX) - OFFSET_MAX);
+      CHECK_SKEW: value = 32'($urandom_range(2 * SKEW_MAX) - SKEW_MAX);
+      default: value = $urandom & info.write_mask;
+    endcase
+  end while (!elb_reg_model::value_legal(info.check, value) || value == info.reset_value ||
+             value == other);
+  return value;
+endfunction
+
+// Bridge writes of the store seen at its probe, with the time of the edge they landed on
+class reset_tb_store_watch;
+  virtual elb_adc_if adc_vif;
+  virtual elb_probe_if probe_vif;
+  bit running;
+  realtime land_time[$];
+  int unsigned land_index[$];
+  bit [STORE_DATA_W-1:0] land_data[$];
+
+  function new(virtual elb_adc_if adc_vif, virtual elb_probe_if probe_vif);
+    this.adc_vif = adc_vif;
+    this.probe_vif = probe_vif;
+    running = 1'b1;
+  endfunction
+
+  task run();
+    while (running) begin
+      @(probe_vif.mon_cb);
+      if (adc_vif.mon_cb.rst_n === 1'b1 && probe_vif.mon_cb.store_write_valid === 1'b1 &&
+          probe_vif.mon_cb.store_write_source == 2'd1) begin
+        land_time.push_back($realtime);
+        land_index.push_back(int'(probe_vif.mon_cb.store_write_index));
+        land_data.push_back(probe_vif.mon_cb.store_write_data);
+      end
+    end
+  endtask
+
+  // The first landing of a word with a value after a time, or a negative time when none
+  function realtime landing(int unsigned index, bit [31:0] value, realtime after);
+    foreach (land_time[i])
+      if (land_time[i] > after && land_index[i] == index && 32'(land_data[i]) == value) return land_time[i];
+    return -1.0;
+  endfunction
+endclass
+
+// A converter reset whose fall is swept across a converter-side access, from the setup phase to
+// a few system cycles after pready, in steps that are a fraction of either clock period and share
+// no factor with them. The kinds are a read and a write of a coefficient and of a configuration
+// word, each with short and long pulses. The access must complete, with pslverr when the reset came
+// before the converter side could have answered (before the access phase, or before a write
+// landed), and normally when the reset came after pready. A read that completes normally returns
+// the value from before the reset. Afterwards CONV_READY must fall and rise again, the register
+// reads its reset value, a new write lands and reads back, and an over-range beat raises its alarm.
+task automatic reset_adc_during_ack(elb_env env);
+  localparam int unsigned KINDS = 4;
+  localparam int unsigned CALIBRATIONS = 32;
+  localparam int unsigned TAIL_CYCLES = 6;
+  localparam realtime STEP = 1.37ns;
+  reset_tb_store_watch watch;
+  elb_apb_access_t item;
+  elb_reg_info_t info;
+  bit [APB_ADDR_W-1:0] addr;
+  bit [APB_ADDR_W-1:0] config_addrs[$];
+  bit [31:0] old_value;
+  bit [31:0] value;
+  bit [31:0] next_value;
+  bit [LANES-1:0] lanes;
+  bit slverr;
+  bit long_pulse;
+  bit is_write;
+  bit coefficient;
+  int unsigned word;
+  int unsigned coef_words;
+  int unsigned rise_cycles;
+  int unsigned max_rise;
+  int unsigned rounds;
+  int unsigned refused;
+  int unsigned completed;
+  realtime setup_time;
+  realtime reset_time;
+  realtime land;
+  realtime span;
+  realtime offset;
+  realtime longest;
+
+  stream_tb_setup(env, 16, 1);
+  watch = new(env.adc_vif, env.probe_vif);
+  fork
+    watch.run();
+  join_none
+  config_addrs = '{REG_LOCK_CFG, REG_RUNAWAY_CFG, REG_DWELL_CFG, REG_CENTRE_CFG, REG_MON_LEVEL};
+  coef_words = env.cfg.is_gos() ? 3 * SUBADCS : 2 * SUBADCS;
+  max_rise = 0;
+  refused = 0;
+  completed = 0;
+  rounds = 0;
+
+  // Longest undisturbed access, setup phase included, over every kind and many clock phases
+  longest = 0;
+  for (int unsigned n = 0; n < CALIBRATIONS; n++) begin
+    is_write = n % 2;
+    coefficient = (n / 2) % 2 == 0;
+    addr = coefficient ? REG_CONV_BASE + APB_ADDR_W'(4 * $urandom_range(coef_words - 1)) :
+        config_addrs[$urandom_range(config_addrs.size() - 1)];
+    item = '{default: 0};
+    item.write = is_write;
+    item.addr = addr;
+    item.wdata = is_write ? reset_tb_legal_value(env, addr, '0) : '0;
+    item.strb = is_write ? 4'hF : 4'h0;
+    env.apb.idle($urandom_range(4));
+    env.apb.access(item);
+    if (item.slverr || item.timed_out) env.fail($sformatf("reset: calibration access to 0x%03h failed", addr));
+    if (item.ready_time - item.start_time + 10.417ns > longest)
+      longest = item.ready_time - item.start_time + 10.417ns;
+    void'(env.reg_model.lookup(addr, info));
+    if (is_write) env.apb.write(addr, info.reset_value, slverr);
+  end
+  span = longest + TAIL_CYCLES * 10.417ns;
+  $display("reset: longest converter-side access %.1f ns, reset swept over %.1f ns in steps of %.2f ns",
+           longest / 1ns, span / 1ns, STEP / 1ns);
+
+  for (int unsigned kind = 0; kind < 2 * KINDS; kind++) begin
+    is_write = kind % 2;
+    coefficient = (kind / 2) % 2 == 0;
+    long_pulse = kind >= KINDS;
+
+    for (offset = 0; offset < span; offset += STEP) begin
+      rounds++;
+      addr = coefficient ? REG_CONV_BASE + APB_ADDR_W'(4 * $urandom_range(coef_words - 1)) :
+          config_addrs[$urandom_range(config_addrs.size() - 1)];
+      void'(env.reg_model.lookup(addr, info));
+      word = (addr - REG_CONV_BASE) >> 2;
+
+      // A value other than the reset value, so the reset shows
+      old_value = reset_tb_legal_value(env, addr, '0);
+      env.apb.write(addr, old_value, slverr);
+      if (slverr) env.fail($sformatf("reset: write of 0x%08h to 0x%03h before the reset refused", old_value, addr));
+
+      item = '{default: 0};
+      item.write = is_write;
+      item.addr = addr;
+      item.wdata = is_write ? reset_tb_legal_value(env, addr, old_value) : '0;
+      item.strb = is_write ? 4'hF : 4'h0;
+      reset_time = 0;
+      setup_time = 0;
+      fork
+        begin
+          env.apb.idle($urandom_range(3));
+          env.apb.access(item);
+        end
+        begin
+          @(posedge env.apb_vif.psel);
+          setup_time = $realtime;
+          #(offset);
+          env.set_adc_reset(1'b1);
+          reset_time = $realtime;
+          if (long_pulse) begin
+            env.wait_adc(10 + $urandom_range(30));
+            #($urandom_range(500, 12000) * 1ps);
+          end else begin
+            #($urandom_range(3000, 14000) * 1ps);
+          end
+          env.set_adc_reset(1'b0);
+        end
+      join
+      land = is_write ? watch.landing(word, item.wdata, setup_time) : -1.0;
+
+      // Outcome of the access against the moment of the reset
+      if (item.timed_out || item.aborted) begin
+        env.fail($sformatf("reset: %s 0x%03h with a converter reset %.3f ns after the setup phase never completed",
+                           is_write ? "write" : "read", addr, (reset_time - setup_time) / 1ns));
+      end else begin
+        if (item.slverr) refused++;
+        else completed++;
+        if (!item.slverr && reset_time <= item.start_time)
+          env.fail($sformatf("reset: %s 0x%03h: converter reset %.3f ns before the access phase, no pslverr",
+                             is_write ? "write" : "read", addr, (item.start_time - reset_time) / 1ns));
+        if (item.slverr && reset_time > item.ready_time)
+          env.fail($sformatf("reset: %s 0x%03h: pslverr with the converter reset %.3f ns after pready",
+                             is_write ? "write" : "read", addr, (reset_time - item.ready_time) / 1ns));
+        if (is_write && !item.slverr && (land < 0 || land >= reset_time || land <= item.start_time))
+          env.fail($sformatf(
+                   "reset: write 0x%03h completed normally with the converter reset %.3f ns after the access phase began, but the value did not land before the reset (landing at %.3f ns)",
+                   addr, (reset_time - item.start_time) / 1ns, land / 1ns));
+        if (is_write && land >= 0 && land > reset_time)
+          env.fail($sformatf("reset: write 0x%03h landed at %.3f ns, after the converter reset at %.3f ns",
+                             addr, land / 1ns, reset_time / 1ns));
+        if (!is_write && !item.slverr && item.rdata !== old_value)
+          env.fail($sformatf(
+                   "reset: read 0x%03h with a converter reset %.3f ns after the access phase began returned 0x%08h, expected 0x%08h",
+                   addr, (reset_time - item.start_time) / 1ns, item.rdata, old_value));
+      end
+
+      // The link goes down and comes back
+      reset_tb_wait_ready_cycle(env, $sformatf("%s 0x%03h", is_write ? "write" : "read", addr), 32,
+                                200, rise_cycles);
+      if (rise_cycles > max_rise) max_rise = rise_cycles;
+
+      // The register is back at its reset value, then takes a new write
+      env.apb.read(addr, value, slverr);
+      if (slverr || value !== info.reset_value)
+        env.fail($sformatf("reset: 0x%03h reads 0x%08h (pslverr %0b) after the converter reset, expected 0x%08h",
+                           addr, value, slverr, info.reset_value));
+      next_value = reset_tb_legal_value(env, addr, '0);
+      env.apb.write(addr, next_value, slverr);
+      if (slverr) env.fail($sformatf("reset: write of 0x%08h to 0x%03h after the link returned refused", next_value, addr));
+      env.apb.read(addr, value, slverr);
+      if (slverr || value !== next_value)
+        env.fail($sformatf("reset: 0x%03h reads 0x%08h (pslverr %0b) after a write of 0x%08h", addr, value,
+                           slverr, next_value));
+
+      // Back to the reset value, so no monitor setting raises an alarm of its own below
+      env.apb.write(addr, info.reset_value, slverr);
+
+      // Converter-side events still reach ALARM
+      reset_tb_clear_over_range(env, $sformatf("%s 0x%03h", is_write ? "write" : "read", addr));
+      lanes = LANES'(1) << $urandom_range(LANES - 1);
+      env.conv.force_over_range[env.conv.next_beat() + 2] = lanes;
+      env.wait_adc(4);
+      reset_tb_check_over_range(env, reset_tb_subs_of(lanes),
+                                $sformatf("%s 0x%03h, converter reset %.3f ns after the setup phase",
+                                          is_write ? "write" : "read", addr, offset / 1ns));
+    end
+    $display("reset: %s %s with %s pulses swept", is_write ? "write" : "read",
+             coefficient ? "coefficient" : "configuration", long_pulse ? "long" : "short");
+  end
+  watch.running = 1'b0;
+  $display("reset: %0d rounds, %0d accesses refused, %0d completed, CONV_READY back within %0d sys_clk cycles",
+           rounds, refused, completed, max_rise);
+  if (refused == 0 || completed == 0) env.fail("reset: the sweep did not reach both outcomes; stimulus error");
+  stream_tb_finish(env);
+endtask
+
 task automatic reset_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -610,6 +1120,10 @@ task automatic reset_run_test(string name, elb_env env, output bit known);
     "reset_sys_apb": reset_sys_apb(env);
     "reset_adc_first_okay": reset_adc_first_okay(env, 1'b0);
     "reset_adc_first_okay_long": reset_adc_first_okay(env, 1'b1);
+    "reset_adc_alarm_ovr": reset_adc_alarm_ovr(env);
+    "reset_adc_ovr_in_reset": reset_adc_ovr_in_reset(env);
+    "reset_sys_alarm_ovr": reset_sys_alarm_ovr(env);
+    "reset_adc_during_ack": reset_adc_during_ack(env);
     default: known = 1'b0;
   endcase
 endtask
