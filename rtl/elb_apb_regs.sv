@@ -6,7 +6,8 @@
 // transfer completes only on an acknowledge that carries the same tag. After a reset of
 // either side a link handshake confirms that the converter end has finished any old access
 // before a new one starts. Mailbox copies set the sticky alarms for every event toggle that
-// differs from the previous copy.
+// differs from the previous copy, and a copy that can only serve as the baseline is answered
+// on a flag of its own, so that the converter end sends its events again.
 module elb_apb_regs
   import elb_pkg::*;
 #(
@@ -43,6 +44,7 @@ module elb_apb_regs
     input  logic         [        EVENTS-1:0] conv_sys_mailbox_toggle,
     input  logic                              conv_sys_mailbox_fresh,
     output logic                              sys_conv_mailbox_ack,
+    output logic                              sys_conv_mailbox_baseline,
     input  logic         [STATUS_LEVEL_W-1:0] fifo_regs_level,
     input  logic                              fifo_regs_stream_active,
     input  logic                              fifo_regs_underflow,
@@ -79,8 +81,11 @@ module elb_apb_regs
     logic                  error;
   } bridge_control_t;
 
+  // The two answers of a copy are one-hot, so the converter end never sees one turn into the
+  // other through its synchronizers
   typedef struct packed {
     logic              ack;
+    logic              baseline;
     logic              primed;
     logic [EVENTS-1:0] toggle;
     conv_status_t      status;
@@ -105,6 +110,7 @@ module elb_apb_regs
 
   localparam mailbox_control_t MAILBOX_RESET = '{
       ack: 1'b0,
+      baseline: 1'b0,
       primed: 1'b0,
       toggle: '0,
       status: conv_status_t'('0)
@@ -164,7 +170,9 @@ module elb_apb_regs
   logic             [APB_DATA_W/8-1:0] payload_strobe_q;
   mailbox_control_t                    mailbox_d;
   mailbox_control_t                    mailbox_q;
+  logic                                mailbox_answered;
   logic                                mailbox_capture;
+  logic                                mailbox_compare;
   logic             [      EVENTS-1:0] mailbox_event;
   logic             [      ALARMS-1:0] alarm_set;
   logic             [      ALARMS-1:0] alarm_clear;
@@ -240,8 +248,9 @@ module elb_apb_regs
   );
 
   // Bridge control
-  // The tag, read data and error of the acknowledge are stable while it is high, so they
-  // are read directly and qualified by the synchronized acknowledge.
+  // The tag, read data and error of the acknowledge keep no reset on the converter side and
+  // stay still while any stage of our synchronizer holds the acknowledge, so they are read
+  // directly and qualified by the synchronized acknowledge.
   assign link_ok   = bridge_q.link == LINK_UP && !conv_seen.down;
   assign ack_match = conv_seen.ack && conv_sys_ack_tag == bridge_q.tag;
 
@@ -349,21 +358,25 @@ module elb_apb_regs
   assign sys_conv_link_request = bridge_q.link_request;
 
   // Mailbox
-  // The first copy after a reset of either side only loads the toggles. The converter end
-  // marks its first copy after its own reset as fresh.
-  assign mailbox_capture = conv_seen.mailbox_request && !mailbox_q.ack;
-  assign mailbox_event   = (mailbox_capture && mailbox_q.primed && !conv_sys_mailbox_fresh)
-                         ? (mailbox_q.toggle ^ conv_sys_mailbox_toggle) : '0;
+  // The first copy after a reset of either side only loads the toggles, and it is answered
+  // as the baseline. The converter end marks its first copy after its own reset as fresh.
+  assign mailbox_answered = mailbox_q.ack || mailbox_q.baseline;
+  assign mailbox_capture = conv_seen.mailbox_request && !mailbox_answered;
+  assign mailbox_compare = mailbox_q.primed && !conv_sys_mailbox_fresh;
+  assign mailbox_event    = (mailbox_capture && mailbox_compare)
+                          ? (mailbox_q.toggle ^ conv_sys_mailbox_toggle) : '0;
 
   always_comb begin
     mailbox_d = mailbox_q;
     if (mailbox_capture) begin
-      mailbox_d.ack    = 1'b1;
-      mailbox_d.primed = 1'b1;
-      mailbox_d.toggle = conv_sys_mailbox_toggle;
-      mailbox_d.status = conv_sys_mailbox_status;
-    end else if (mailbox_q.ack && !conv_seen.mailbox_request) begin
-      mailbox_d.ack = 1'b0;
+      mailbox_d.ack      = mailbox_compare;
+      mailbox_d.baseline = !mailbox_compare;
+      mailbox_d.primed   = 1'b1;
+      mailbox_d.toggle   = conv_sys_mailbox_toggle;
+      mailbox_d.status   = conv_sys_mailbox_status;
+    end else if (mailbox_answered && !conv_seen.mailbox_request) begin
+      mailbox_d.ack      = 1'b0;
+      mailbox_d.baseline = 1'b0;
     end
   end
 
@@ -379,6 +392,7 @@ module elb_apb_regs
   );
 
   assign sys_conv_mailbox_ack = mailbox_q.ack;
+  assign sys_conv_mailbox_baseline = mailbox_q.baseline;
 
   // Sticky alarms
   always_comb begin

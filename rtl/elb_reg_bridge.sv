@@ -5,7 +5,8 @@
 // store (merge the strobes, check the merged value, write or read), and answer with an
 // acknowledge that echoes the request tag. A link handshake with the system end restarts
 // the bridge after a reset of either side. The mailbox repeatedly copies the converter
-// status and one toggle per event to the system side with its own request and acknowledge.
+// status and one toggle per event to the system side with its own request and acknowledge,
+// and sends the events of a copy again when the system end took that copy as its baseline.
 module elb_reg_bridge
   import elb_pkg::*;
 (
@@ -29,6 +30,7 @@ module elb_reg_bridge
     output logic         [      EVENTS-1:0]                   conv_sys_mailbox_toggle,
     output logic                                              conv_sys_mailbox_fresh,
     input  logic                                              sys_conv_mailbox_ack,
+    input  logic                                              sys_conv_mailbox_baseline,
     input  logic         [ STORE_WORDS-1:0][STORE_DATA_W-1:0] store_bridge_word,
     output logic                                              bridge_store_valid,
     output logic         [STORE_ADDR_W-1:0]                   bridge_store_index,
@@ -79,15 +81,20 @@ module elb_reg_bridge
     logic        down;
     logic        link_ack;
     logic        ack;
-    logic        ack_tag;
-    logic        error;
   } bridge_control_t;
+
+  // Answer read by the system end under the acknowledge
+  typedef struct packed {
+    logic tag;
+    logic error;
+  } answer_t;
 
   typedef struct packed {
     mailbox_state_e    state;
     logic              request;
     logic              fresh;
     logic [EVENTS-1:0] pending;
+    logic [EVENTS-1:0] sent;
     logic [EVENTS-1:0] toggle;
   } mailbox_control_t;
 
@@ -95,6 +102,7 @@ module elb_reg_bridge
     logic request;
     logic link_request;
     logic mailbox_ack;
+    logic mailbox_baseline;
   } sys_flags_t;
 
   // Access held by the system end
@@ -109,21 +117,27 @@ module elb_reg_bridge
       link: LINK_RESET,
       down: 1'b1,
       link_ack: 1'b0,
-      ack: 1'b0,
-      ack_tag: 1'b0,
-      error: 1'b0
+      ack: 1'b0
   };
+
+  // The answer keeps no reset, like the read data. The system end reads it under its
+  // synchronized acknowledge, which stays high for up to two of its edges after a converter
+  // reset, and a tag or error cleared there would change its bridge state between its edges.
+  localparam logic [2:0] ANSWER_RST_N = 3'b111;
 
   localparam mailbox_control_t MAILBOX_RESET = '{
       state: MAILBOX_IDLE,
       request: 1'b0,
       fresh: 1'b1,
       pending: '0,
+      sent: '0,
       toggle: '0
   };
 
   bridge_control_t                           bridge_d;
   bridge_control_t                           bridge_q;
+  answer_t                                   answer_d;
+  answer_t                                   answer_q;
   mailbox_control_t                          mailbox_d;
   mailbox_control_t                          mailbox_q;
   sys_flags_t                                sys_seen;
@@ -140,6 +154,7 @@ module elb_reg_bridge
   logic                                      merged_legal;
   word_addr_t                                word_addr;
   payload_t                                  payload_q;
+  logic                                      mailbox_acked;
   logic                                      mailbox_load;
   logic             [            EVENTS-1:0] mailbox_flip;
   conv_status_t                              status_now;
@@ -158,9 +173,11 @@ module elb_reg_bridge
   elb_ptr_sync #(
       .WIDTH($bits(sys_flags_t))
   ) u_sys_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in({sys_conv_request, sys_conv_link_request, sys_conv_mailbox_ack}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .async_in({
+        sys_conv_request, sys_conv_link_request, sys_conv_mailbox_ack, sys_conv_mailbox_baseline
+      }),
       .sync_out(sys_seen)
   );
 
@@ -170,8 +187,9 @@ module elb_reg_bridge
   // synchronized request, so the access decode gets a whole cycle instead of the crossing's
   // bound. The crossing settles within one system clock period, shorter than ours, so the
   // register holds the stable payload by the edge on which the synchronized request rises.
-  // The tag is read directly and only echoed: a system reset may clear it under a request
-  // that we still see, and the system end then ignores our answer.
+  // The tag is read directly and only echoed into the answer. A system reset may clear it
+  // under a request that we still see, but the system end then ignores that answer and waits
+  // for our acknowledge to drop before it sends a new access.
   always_ff @(posedge clk) begin
     payload_q <= '{
         write: sys_conv_write,
@@ -292,9 +310,7 @@ module elb_reg_bridge
     bridge_d = bridge_q;
 
     if (respond) begin
-      bridge_d.ack     = 1'b1;
-      bridge_d.ack_tag = sys_conv_tag;
-      bridge_d.error   = respond_error;
+      bridge_d.ack = 1'b1;
     end else if (bridge_q.ack && !sys_seen.request) begin
       bridge_d.ack = 1'b0;
     end
@@ -326,6 +342,18 @@ module elb_reg_bridge
       .q     (bridge_q)
   );
 
+  assign answer_d = '{tag: sys_conv_tag, error: respond_error};
+
+  elb_tmr_reg #(
+      .WIDTH($bits(answer_t))
+  ) u_answer (
+      .clk   (clk),
+      .rst_n (ANSWER_RST_N),
+      .enable(respond),
+      .d     (answer_d),
+      .q     (answer_q)
+  );
+
   // Read data is only looked at while the acknowledge is high. It keeps no reset, so an
   // acknowledge that the system side sees after a converter reset still carries the value
   // that was read, not a cleared one.
@@ -336,8 +364,8 @@ module elb_reg_bridge
   end
 
   assign conv_sys_ack = bridge_q.ack;
-  assign conv_sys_ack_tag = bridge_q.ack_tag;
-  assign conv_sys_error = bridge_q.error;
+  assign conv_sys_ack_tag = answer_q.tag;
+  assign conv_sys_error = answer_q.error;
   assign conv_sys_rdata = response_data_q;
   assign conv_sys_link_ack = bridge_q.link_ack;
   assign conv_sys_down = bridge_q.down;
@@ -357,8 +385,9 @@ module elb_reg_bridge
     status_now.over_range      = ingress_bridge_over_range;
     status_now.frame_state     = align_bridge_frame_state;
   end
+  assign mailbox_acked = sys_seen.mailbox_ack || sys_seen.mailbox_baseline;
   assign mailbox_load = mailbox_q.state == MAILBOX_IDLE && bridge_q.link != LINK_RESET
-                     && !sys_seen.mailbox_ack;
+                     && !mailbox_acked;
   assign mailbox_flip = mailbox_q.pending | conv_bridge_event;
 
   always_comb begin
@@ -369,20 +398,23 @@ module elb_reg_bridge
       MAILBOX_IDLE: begin
         if (mailbox_load) begin
           mailbox_d.toggle  = mailbox_q.toggle ^ mailbox_flip;
+          mailbox_d.sent    = mailbox_flip;
           mailbox_d.pending = '0;
           mailbox_d.request = 1'b1;
           mailbox_d.state   = MAILBOX_REQUEST;
         end
       end
       MAILBOX_REQUEST: begin
-        if (sys_seen.mailbox_ack) begin
+        if (mailbox_acked) begin
+          // A copy taken as the baseline raised no alarm, so its events go again with the next copy
+          if (sys_seen.mailbox_baseline) mailbox_d.pending = mailbox_flip | mailbox_q.sent;
           mailbox_d.request = 1'b0;
           mailbox_d.fresh   = 1'b0;
           mailbox_d.state   = MAILBOX_RELEASE;
         end
       end
       default: begin
-        if (!sys_seen.mailbox_ack) mailbox_d.state = MAILBOX_IDLE;
+        if (!mailbox_acked) mailbox_d.state = MAILBOX_IDLE;
       end
     endcase
   end

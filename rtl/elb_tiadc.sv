@@ -415,6 +415,7 @@ module elb_tiadc
   logic         [    EVENTS-1:0] conv_sys_mailbox_toggle;
   logic                          conv_sys_mailbox_fresh;
   logic                          sys_conv_mailbox_ack;
+  logic                          sys_conv_mailbox_baseline;
   logic         [    EVENTS-1:0] conv_bridge_event;
 
   always_comb begin
@@ -453,6 +454,7 @@ module elb_tiadc
       .conv_sys_mailbox_toggle       (conv_sys_mailbox_toggle),
       .conv_sys_mailbox_fresh        (conv_sys_mailbox_fresh),
       .sys_conv_mailbox_ack          (sys_conv_mailbox_ack),
+      .sys_conv_mailbox_baseline     (sys_conv_mailbox_baseline),
       .store_bridge_word             (store_word),
       .bridge_store_valid            (bridge_store_valid),
       .bridge_store_index            (bridge_store_index),
@@ -482,41 +484,42 @@ module elb_tiadc
   elb_apb_regs #(
       .VARIANT(VARIANT)
   ) u_apb_regs (
-      .clk                     (sys_clk),
-      .rst_n                   (sys_rst_n_sync),
-      .apb_psel                (apb_psel),
-      .apb_penable             (apb_penable),
-      .apb_pwrite              (apb_pwrite),
-      .apb_paddr               (apb_paddr),
-      .apb_pwdata              (apb_pwdata),
-      .apb_pstrb               (apb_pstrb),
-      .apb_pprot               (apb_pprot),
-      .apb_prdata              (apb_prdata),
-      .apb_pready              (apb_pready),
-      .apb_pslverr             (apb_pslverr),
-      .sys_conv_request        (sys_conv_request),
-      .sys_conv_tag            (sys_conv_tag),
-      .sys_conv_write          (sys_conv_write),
-      .sys_conv_addr           (sys_conv_addr),
-      .sys_conv_wdata          (sys_conv_wdata),
-      .sys_conv_strobe         (sys_conv_strobe),
-      .sys_conv_link_request   (sys_conv_link_request),
-      .conv_sys_ack            (conv_sys_ack),
-      .conv_sys_ack_tag        (conv_sys_ack_tag),
-      .conv_sys_rdata          (conv_sys_rdata),
-      .conv_sys_error          (conv_sys_error),
-      .conv_sys_link_ack       (conv_sys_link_ack),
-      .conv_sys_down           (conv_sys_down),
-      .conv_sys_mailbox_request(conv_sys_mailbox_request),
-      .conv_sys_mailbox_status (conv_sys_mailbox_status),
-      .conv_sys_mailbox_toggle (conv_sys_mailbox_toggle),
-      .conv_sys_mailbox_fresh  (conv_sys_mailbox_fresh),
-      .sys_conv_mailbox_ack    (sys_conv_mailbox_ack),
-      .fifo_regs_level         (fifo_regs_level),
-      .fifo_regs_stream_active (fifo_regs_stream_active),
-      .fifo_regs_underflow     (fifo_regs_underflow),
-      .alarm_irq               (alarm_irq),
-      .status                  (status)
+      .clk                      (sys_clk),
+      .rst_n                    (sys_rst_n_sync),
+      .apb_psel                 (apb_psel),
+      .apb_penable              (apb_penable),
+      .apb_pwrite               (apb_pwrite),
+      .apb_paddr                (apb_paddr),
+      .apb_pwdata               (apb_pwdata),
+      .apb_pstrb                (apb_pstrb),
+      .apb_pprot                (apb_pprot),
+      .apb_prdata               (apb_prdata),
+      .apb_pready               (apb_pready),
+      .apb_pslverr              (apb_pslverr),
+      .sys_conv_request         (sys_conv_request),
+      .sys_conv_tag             (sys_conv_tag),
+      .sys_conv_write           (sys_conv_write),
+      .sys_conv_addr            (sys_conv_addr),
+      .sys_conv_wdata           (sys_conv_wdata),
+      .sys_conv_strobe          (sys_conv_strobe),
+      .sys_conv_link_request    (sys_conv_link_request),
+      .conv_sys_ack             (conv_sys_ack),
+      .conv_sys_ack_tag         (conv_sys_ack_tag),
+      .conv_sys_rdata           (conv_sys_rdata),
+      .conv_sys_error           (conv_sys_error),
+      .conv_sys_link_ack        (conv_sys_link_ack),
+      .conv_sys_down            (conv_sys_down),
+      .conv_sys_mailbox_request (conv_sys_mailbox_request),
+      .conv_sys_mailbox_status  (conv_sys_mailbox_status),
+      .conv_sys_mailbox_toggle  (conv_sys_mailbox_toggle),
+      .conv_sys_mailbox_fresh   (conv_sys_mailbox_fresh),
+      .sys_conv_mailbox_ack     (sys_conv_mailbox_ack),
+      .sys_conv_mailbox_baseline(sys_conv_mailbox_baseline),
+      .fifo_regs_level          (fifo_regs_level),
+      .fifo_regs_stream_active  (fifo_regs_stream_active),
+      .fifo_regs_underflow      (fifo_regs_underflow),
+      .alarm_irq                (alarm_irq),
+      .status                   (status)
   );
 
 endmodule

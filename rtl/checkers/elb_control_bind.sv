@@ -41,7 +41,7 @@ bind elb_reg_bridge elb_reg_bridge_chk u_reg_bridge_chk (
     .conv_sys_mailbox_status   (conv_sys_mailbox_status),
     .conv_sys_mailbox_toggle   (conv_sys_mailbox_toggle),
     .conv_sys_mailbox_fresh    (conv_sys_mailbox_fresh),
-    .mailbox_ack_seen          (sys_seen.mailbox_ack),
+    .mailbox_ack_seen          (mailbox_acked),
     .bridge_store_valid        (bridge_store_valid),
     .bridge_store_index        (bridge_store_index),
     .bridge_store_data         (bridge_store_data),

@@ -6,30 +6,42 @@ module elb_mailbox_chk
     input logic [       2:0] rst_n,
     input logic [EVENTS-1:0] conv_bridge_event,
     input logic              mailbox_load,
+    input logic              mailbox_answer,
+    input logic              mailbox_baseline,
     input logic [EVENTS-1:0] toggle_before,
     input logic [EVENTS-1:0] toggle_after
 );
 
   logic              run;
-  logic [EVENTS-1:0] since_load_q;
+  logic [EVENTS-1:0] owed_q;
+  logic [EVENTS-1:0] carried_q;
 
   assign run = reset_vote(rst_n);
 
-  // Events seen since the last copy was loaded
+  // Events not yet carried by a copy, and the events of the copy on its way. A copy that the
+  // system end answers as its baseline raised no alarm, so its events are owed again.
   always_ff @(posedge clk or negedge run) begin
     if (!run) begin
-      since_load_q <= '0;
+      owed_q    <= '0;
+      carried_q <= '0;
     end else if (mailbox_load) begin
-      since_load_q <= '0;
+      owed_q    <= '0;
+      carried_q <= owed_q | conv_bridge_event;
+    end else if (mailbox_answer && mailbox_baseline) begin
+      owed_q    <= owed_q | conv_bridge_event | carried_q;
+      carried_q <= '0;
+    end else if (mailbox_answer) begin
+      owed_q    <= owed_q | conv_bridge_event;
+      carried_q <= '0;
     end else begin
-      since_load_q <= since_load_q | conv_bridge_event;
+      owed_q <= owed_q | conv_bridge_event;
     end
   end
 
-  // Every copy toggles exactly the events that came since the copy before it, this cycle's
-  // included, so no event is lost and none is made up
+  // Every copy toggles exactly the events still owed, this cycle's included, so no event is
+  // lost or made up, and one that went out in a baseline copy comes again in the next copy
   a_copy_toggles :
   assert property (@(posedge clk) disable iff (!run)
-    mailbox_load |-> (toggle_after ^ toggle_before) == (since_load_q | conv_bridge_event));
+    mailbox_load |-> (toggle_after ^ toggle_before) == (owed_q | conv_bridge_event));
 
 endmodule
