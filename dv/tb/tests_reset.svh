@@ -949,6 +949,7 @@ task automatic reset_adc_during_ack(elb_env env);
   int unsigned rounds;
   int unsigned refused;
   int unsigned completed;
+  int unsigned zone_count[3];
   realtime setup_time;
   realtime reset_time;
   realtime land;
@@ -967,6 +968,7 @@ task automatic reset_adc_during_ack(elb_env env);
   refused = 0;
   completed = 0;
   rounds = 0;
+  zone_count = '{0, 0, 0};
 
   // Longest undisturbed access, setup phase included, over every kind and many clock phases
   longest = 0;
@@ -1045,6 +1047,9 @@ task automatic reset_adc_during_ack(elb_env env);
       end else begin
         if (item.slverr) refused++;
         else completed++;
+        if (reset_time <= item.start_time) zone_count[0]++;
+        else if (reset_time <= item.ready_time) zone_count[1]++;
+        else zone_count[2]++;
         if (!item.slverr && reset_time <= item.start_time)
           env.fail($sformatf("reset: %s 0x%03h: converter reset %.3f ns before the access phase, no pslverr",
                              is_write ? "write" : "read", addr, (item.start_time - reset_time) / 1ns));
@@ -1100,7 +1105,10 @@ task automatic reset_adc_during_ack(elb_env env);
   watch.running = 1'b0;
   $display("reset: %0d rounds, %0d accesses refused, %0d completed, CONV_READY back within %0d sys_clk cycles",
            rounds, refused, completed, max_rise);
-  if (refused == 0 || completed == 0) env.fail("reset: the sweep did not reach both outcomes; stimulus error");
+  $display("reset: adc_rst_n fell before the access phase in %0d rounds, inside it in %0d, after pready in %0d",
+           zone_count[0], zone_count[1], zone_count[2]);
+  if (refused == 0 || completed == 0 || zone_count[0] == 0 || zone_count[1] == 0 || zone_count[2] == 0)
+    env.fail("reset: the sweep did not reach every outcome and zone; stimulus error");
   stream_tb_finish(env);
 endtask
 
