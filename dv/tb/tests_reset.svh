@@ -716,11 +716,12 @@ task automatic reset_tb_adc_pulse_over_range(elb_env env, int unsigned low_edges
            low_edges, first_low, release_delay / 1ns, lanes, flag_edge, flag_beat);
 endtask
 
-// A single over-range lane on the beat sampled on the third to eighth rising edge after a short
-// converter reset. Every such beat is processed, so its sub-converter's capture bit and the
-// over-range alarm must both follow.
+// A single over-range lane on the beat sampled on the third to eighth rising edge after a converter
+// reset over one to three edges, every pair once. Every such beat is processed, so its
+// sub-converter's capture bit and the over-range alarm must both follow.
 task automatic reset_adc_alarm_ovr(elb_env env);
-  localparam int unsigned ROUNDS = 12;
+  localparam int unsigned FLAG_EDGES = 6;
+  localparam int unsigned ROUNDS = 3 * FLAG_EDGES;
   longint unsigned flag_beat;
   bit [LANES-1:0] lanes;
   int unsigned flag_edge;
@@ -736,8 +737,8 @@ task automatic reset_adc_alarm_ovr(elb_env env);
   for (int unsigned round = 0; round < ROUNDS; round++) begin
     env.wait_adc(100 + $urandom_range(40));
     reset_tb_clear_over_range(env, $sformatf("round %0d", round));
-    flag_edge = 3 + round % 6;
-    low_edges = 1 + (round / 6 + round) % 3;
+    flag_edge = 3 + round % FLAG_EDGES;
+    low_edges = 1 + round / FLAG_EDGES;
     lanes = LANES'(1) << $urandom_range(LANES - 1);
     reset_tb_adc_pulse_over_range(env, low_edges, flag_edge, lanes, flag_beat);
     reset_tb_wait_ready_cycle(env, $sformatf("round %0d", round), 32, 200, rise_cycles);
@@ -749,8 +750,9 @@ task automatic reset_adc_alarm_ovr(elb_env env);
 endtask
 
 // Over-range on every lane of a beat sampled while the converter domain is still in reset: on the
-// last edge with adc_rst_n low, or on the first or second rising edge after it rises. No such beat
-// may be captured, shown in a status copy or raise the over-range alarm.
+// last edge with adc_rst_n low, or on the first or second rising edge after it rises, with the pin low
+// over one to three edges, every pair once. No such beat may be captured, shown in a status copy or
+// raise the over-range alarm.
 task automatic reset_adc_ovr_in_reset(elb_env env);
   localparam int unsigned ROUNDS = 9;
   longint unsigned flag_beat;
@@ -767,7 +769,7 @@ task automatic reset_adc_ovr_in_reset(elb_env env);
     env.wait_adc(100 + $urandom_range(40));
     reset_tb_clear_over_range(env, $sformatf("round %0d", round));
     flag_edge = 2 - round % 3;
-    reset_tb_adc_pulse_over_range(env, 1 + $urandom_range(2), flag_edge, '1, flag_beat);
+    reset_tb_adc_pulse_over_range(env, 1 + round / 3, flag_edge, '1, flag_beat);
     reset_tb_wait_ready_cycle(env, $sformatf("round %0d", round), 32, 200, rise_cycles);
     reset_tb_check_over_range(env, '0,
                               $sformatf("round %0d, over-range on edge %0d after adc_rst_n", round, flag_edge));
