@@ -264,7 +264,11 @@ module elb_apb_regs
     // Link
     case (bridge_q.link)
       LINK_REQUEST: begin
-        if (conv_seen.link_ack && !conv_seen.down) bridge_d.link = LINK_RELEASE;
+        // The mailbox request is seen low first, since after our reset it may be one that the
+        // converter end has already dropped, and it must not load a new copy under it
+        if (conv_seen.link_ack && !conv_seen.down && !conv_seen.mailbox_request) begin
+          bridge_d.link = LINK_RELEASE;
+        end
       end
       LINK_RELEASE: begin
         if (!conv_seen.link_ack && !conv_seen.ack) begin

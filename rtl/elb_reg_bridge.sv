@@ -371,8 +371,9 @@ module elb_reg_bridge
   assign conv_sys_down = bridge_q.down;
 
   // Mailbox control
-  // A new copy waits for the link to leave its reset state. By then the system side has
-  // seen our reset and has stopped looking at any copy from before it.
+  // A new copy waits for the link to be up with no link request. A reset of the system end
+  // drops its acknowledge while it may still see our last request, and it leaves its link
+  // request only once it has seen that request low, so the copy never changes under it.
   always_comb begin
     status_now                 = '0;
     status_now.missing         = mon_bridge_flags.missing != '0;
@@ -386,8 +387,8 @@ module elb_reg_bridge
     status_now.frame_state     = align_bridge_frame_state;
   end
   assign mailbox_acked = sys_seen.mailbox_ack || sys_seen.mailbox_baseline;
-  assign mailbox_load = mailbox_q.state == MAILBOX_IDLE && bridge_q.link != LINK_RESET
-                     && !mailbox_acked;
+  assign mailbox_load = mailbox_q.state == MAILBOX_IDLE && bridge_q.link == LINK_UP
+                     && !sys_seen.link_request && !mailbox_acked;
   assign mailbox_flip = mailbox_q.pending | conv_bridge_event;
 
   always_comb begin

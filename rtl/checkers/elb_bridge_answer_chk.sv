@@ -67,7 +67,7 @@ module elb_bridge_answer_chk
   assert property (@(posedge clk) disable iff (!run)
     mailbox_capture && mailbox_compare |-> mailbox_event == (conv_sys_mailbox_toggle ^ mailbox_toggle));
 
-  a_baseline_quiet :
+  a_first_copy_quiet :
   assert property (@(posedge clk) disable iff (!run)
     !(mailbox_capture && mailbox_compare) |-> mailbox_event == '0);
 
