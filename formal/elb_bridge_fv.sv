@@ -1,10 +1,10 @@
 // Register bridge and status mailbox across their two clocks
 //
 // The APB side and the converter side inputs are free, and each side leaves reset on its own
-// first clock edge. With TWO_CLOCKS set, each clock toggles on the steps on which its tick is
-// set, and without it both sides run on one clock. We count
-// the accesses and mailbox copies on each side and compare the counts where the two ends
-// hand over.
+// first clock edge. Either side can be reset again at any step after that. With TWO_CLOCKS
+// set, each clock toggles on the steps on which its tick is set, and without it both sides
+// run on one clock. We count the accesses and mailbox copies on each side and compare the
+// counts where the two ends hand over, until the first reset in mid-traffic.
 module elb_bridge_fv
   import elb_pkg::*;
 #(
@@ -13,6 +13,8 @@ module elb_bridge_fv
     input logic                                      clk,
     input logic                                      sys_tick,
     input logic                                      conv_tick,
+    input logic                                      sys_reset,
+    input logic                                      conv_reset,
     input logic                                      apb_psel,
     input logic                                      apb_penable,
     input logic                                      apb_pwrite,
@@ -54,6 +56,7 @@ module elb_bridge_fv
   logic [EVENTS-1:0]        conv_sys_mailbox_toggle;
   logic                     conv_sys_mailbox_fresh;
   logic                     sys_conv_mailbox_ack;
+  logic                     sys_conv_mailbox_baseline;
   logic                     alarm_irq;
   logic [31:0]              status;
   logic                     bridge_store_valid;
@@ -77,6 +80,9 @@ module elb_bridge_fv
     );
 
     always_comb assume (sys_tick || conv_tick);
+
+    // Resets in mid-traffic are left to the one-clock run
+    always_comb assume (!sys_reset && !conv_reset);
   end else begin : gen_one_clock
     assign sys_clk  = clk;
     assign conv_clk = clk;
@@ -85,8 +91,19 @@ module elb_bridge_fv
   always_ff @(posedge sys_clk) sys_started_q <= 1'b1;
   always_ff @(posedge conv_clk) conv_started_q <= 1'b1;
 
-  assign sys_rst_n  = {3{sys_started_q}};
-  assign conv_rst_n = {3{conv_started_q}};
+  // A reset in mid-traffic asserts at once and ends on an edge of its own clock
+  assign sys_rst_n  = {3{sys_started_q && !sys_reset}};
+  assign conv_rst_n = {3{conv_started_q && !conv_reset}};
+
+  // Counts and tags are compared only until the first reset in mid-traffic
+  logic quiet_q = 1'b1;
+  logic quiet;
+
+  assign quiet = quiet_q && !sys_reset && !conv_reset;
+
+  always_ff @(posedge clk) begin
+    if (sys_reset || conv_reset) quiet_q <= 1'b0;
+  end
 
   // APB4 requester rules: the setup phase comes first, and the transfer holds until ready
   logic apb_held_q = 1'b0;
@@ -140,6 +157,7 @@ module elb_bridge_fv
       .conv_sys_mailbox_toggle (conv_sys_mailbox_toggle),
       .conv_sys_mailbox_fresh  (conv_sys_mailbox_fresh),
       .sys_conv_mailbox_ack    (sys_conv_mailbox_ack),
+      .sys_conv_mailbox_baseline(sys_conv_mailbox_baseline),
       .fifo_regs_level         ('0),
       .fifo_regs_stream_active (1'b0),
       .fifo_regs_underflow     (1'b0),
@@ -168,6 +186,7 @@ module elb_bridge_fv
       .conv_sys_mailbox_toggle       (conv_sys_mailbox_toggle),
       .conv_sys_mailbox_fresh        (conv_sys_mailbox_fresh),
       .sys_conv_mailbox_ack          (sys_conv_mailbox_ack),
+      .sys_conv_mailbox_baseline     (sys_conv_mailbox_baseline),
       .store_bridge_word             (store_word),
       .bridge_store_valid            (bridge_store_valid),
       .bridge_store_index            (bridge_store_index),
@@ -202,7 +221,6 @@ module elb_bridge_fv
   logic                  performed_error_q;
   logic [COUNT_W-1:0]    loaded_q = '0;
   logic [EVENTS-1:0]     loaded_toggle_q = '0;
-  logic [EVENTS-1:0]     events_since_load_q = '0;
   logic                  conv_respond;
   logic                  conv_load;
 
@@ -220,9 +238,6 @@ module elb_bridge_fv
       if (conv_load) begin
         loaded_q <= loaded_q + COUNT_W'(1);
         loaded_toggle_q <= u_conv.mailbox_d.toggle;
-        events_since_load_q <= '0;
-      end else begin
-        events_since_load_q <= events_since_load_q | conv_event;
       end
     end
   end
@@ -250,7 +265,7 @@ module elb_bridge_fv
   // One access at a time, each performed once, and every answer is the one to the access
   // that waits for it
   always_ff @(posedge sys_clk) begin
-    if (sys_started_q) begin
+    if (sys_started_q && quiet) begin
       if (sys_issue) assert (answered_q == issued_q && performed_q == issued_q);
       if (sys_answer) begin
         assert (performed_q == issued_q);
@@ -263,23 +278,21 @@ module elb_bridge_fv
   end
 
   always_ff @(posedge conv_clk) begin
-    if (conv_started_q && conv_respond) begin
+    if (conv_started_q && quiet && conv_respond) begin
       assert (performed_q + COUNT_W'(1) == issued_q);
       assert (sys_conv_tag == u_sys.bridge_q.tag);
     end
   end
 
-  // Every mailbox copy is taken exactly once and whole, and each copy toggles exactly the
-  // events seen since the copy before it
+  // Every mailbox copy is taken exactly once and whole
   always_ff @(posedge conv_clk) begin
-    if (conv_started_q && conv_load) begin
+    if (conv_started_q && quiet && conv_load) begin
       assert (loaded_q == taken_q);
-      assert ((u_conv.mailbox_d.toggle ^ loaded_toggle_q) == (events_since_load_q | conv_event));
     end
   end
 
   always_ff @(posedge sys_clk) begin
-    if (sys_started_q && sys_take) begin
+    if (sys_started_q && quiet && sys_take) begin
       assert (taken_q + COUNT_W'(1) == loaded_q);
       assert (conv_sys_mailbox_toggle == loaded_toggle_q);
     end
@@ -291,7 +304,7 @@ module elb_bridge_fv
   logic [EVENTS-1:0]  taken_toggle_q;
 
   always_ff @(posedge sys_clk) begin
-    if (sys_started_q && sys_take) begin
+    if (sys_started_q && quiet && sys_take) begin
       primed_q <= 1'b1;
       taken_toggle_q <= conv_sys_mailbox_toggle;
       if (primed_q) begin
@@ -300,10 +313,99 @@ module elb_bridge_fv
     end
   end
 
+  // Every event reaches a copy that raises its alarm. The events owed go into the next copy
+  // loaded, and they are owed again when that copy is taken as the baseline. A reset of the
+  // converter side drops what it owes, and a copy loaded before that reset may still be taken
+  // and then raises its own events. After a reset of the system side a copy may raise an
+  // event a second time, so from then on we only check that none is missing.
+  if (!TWO_CLOCKS) begin : gen_ledger
+    logic [EVENTS-1:0] owed_q = '0;
+    logic [EVENTS-1:0] carried_q = '0;
+    logic              carried_dropped_q = 1'b0;
+    logic              sys_reset_seen_q = 1'b0;
+    logic              sys_primed_q = 1'b0;
+    logic              sys_running;
+    logic              conv_running;
+    logic              compared;
+
+    assign sys_running  = sys_started_q && !sys_reset;
+    assign conv_running = conv_started_q && !conv_reset;
+    assign compared     = sys_take && sys_primed_q && !conv_sys_mailbox_fresh;
+
+    always_ff @(posedge clk) begin
+      if (!sys_running) begin
+        sys_primed_q <= 1'b0;
+      end else if (sys_take) begin
+        sys_primed_q <= 1'b1;
+      end
+      if (sys_reset) sys_reset_seen_q <= 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!conv_running) begin
+        owed_q            <= '0;
+        carried_dropped_q <= 1'b1;
+      end else if (conv_load) begin
+        owed_q            <= '0;
+        carried_q         <= owed_q | conv_event;
+        carried_dropped_q <= 1'b0;
+      end else if (sys_running && sys_take) begin
+        owed_q    <= owed_q | conv_event | (compared || carried_dropped_q ? '0 : carried_q);
+        carried_q <= '0;
+      end else begin
+        owed_q <= owed_q | conv_event;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (sys_running && compared) begin
+        assert ((carried_q & ~u_sys.mailbox_event) == '0);
+        if (!sys_reset_seen_q) assert (u_sys.mailbox_event == carried_q);
+      end
+    end
+  end
+
+  // The answer of the acknowledge and the mailbox copy are read directly, and hold still from
+  // the edge before our synchronizer first holds their flag until the edge after it last does
+  logic                  ack_visible;
+  logic                  copy_visible;
+  logic                  ack_visible_q = 1'b0;
+  logic                  copy_visible_q = 1'b0;
+  logic [APB_DATA_W+1:0] answer;
+  logic [APB_DATA_W+1:0] answer_q;
+  logic [$bits(conv_status_t)+EVENTS:0] copy;
+  logic [$bits(conv_status_t)+EVENTS:0] copy_q;
+
+  assign ack_visible = reset_vote({
+    u_sys.u_conv_sync.gen_copy[2].u_sync.meta_q[3] || u_sys.u_conv_sync.gen_copy[2].u_sync.sync_q[3],
+    u_sys.u_conv_sync.gen_copy[1].u_sync.meta_q[3] || u_sys.u_conv_sync.gen_copy[1].u_sync.sync_q[3],
+    u_sys.u_conv_sync.gen_copy[0].u_sync.meta_q[3] || u_sys.u_conv_sync.gen_copy[0].u_sync.sync_q[3]
+  });
+  assign copy_visible = reset_vote({
+    u_sys.u_conv_sync.gen_copy[2].u_sync.meta_q[0] || u_sys.u_conv_sync.gen_copy[2].u_sync.sync_q[0],
+    u_sys.u_conv_sync.gen_copy[1].u_sync.meta_q[0] || u_sys.u_conv_sync.gen_copy[1].u_sync.sync_q[0],
+    u_sys.u_conv_sync.gen_copy[0].u_sync.meta_q[0] || u_sys.u_conv_sync.gen_copy[0].u_sync.sync_q[0]
+  });
+  assign answer = {conv_sys_ack_tag, conv_sys_error, conv_sys_rdata};
+  assign copy = {conv_sys_mailbox_status, conv_sys_mailbox_toggle, conv_sys_mailbox_fresh};
+
+  always_ff @(posedge sys_clk) begin
+    ack_visible_q  <= sys_started_q && !sys_reset && ack_visible;
+    copy_visible_q <= sys_started_q && !sys_reset && copy_visible;
+    answer_q       <= answer;
+    copy_q         <= copy;
+    if (sys_started_q && !sys_reset) begin
+      if (ack_visible || ack_visible_q) assert (answer == answer_q);
+      if (copy_visible || copy_visible_q) assert (copy == copy_q);
+    end
+  end
+
   // Reachability
   always_ff @(posedge sys_clk) begin
     cover (sys_answer);
     cover (sys_take && primed_q && conv_sys_mailbox_toggle != taken_toggle_q);
+    cover (sys_take && primed_q && conv_sys_mailbox_fresh);
+    cover (ack_visible && conv_reset);
   end
 
 endmodule
