@@ -110,7 +110,14 @@ keep attributes, and ``make synth`` counts their flops in the netlist.
 
 Checkers leave reset on the majority of the three reset copies, as the logic
 does. Data that is not control is single copy: the sample pipeline, the RAM,
-the output buffer data, the bridge payload and the mailbox copy.
+the output buffer data, the bridge payload, the bridge read data and the
+mailbox copy.
+
+Two triplicated registers have no reset: the FIFO entry tags and the answer
+of the bridge acknowledge (its tag and error). The other domain reads both
+directly, and a reset of their own domain must not change them while it
+does (see `Clock crossings`_). They are written before anything reads them,
+so nothing depends on their value at power-up.
 
 Frame aligner
 -------------
@@ -177,15 +184,55 @@ the tag, data and error. The system end completes the APB transfer only on a
 matching tag. A link state machine on both ends repeats the reset handshake
 after a reset of either side before any access is allowed.
 
+The tag and error of the acknowledge sit in their own triplicated register
+(``u_answer``) beside the read data register, and neither has a reset. The
+system end reads all three directly once its synchronizer shows the
+acknowledge. A converter reset drops the acknowledge at once, but the system
+end still sees it for up to two of its edges, so if the tag cleared with the
+reset, ``ack_match`` would change between system edges and the three copies
+of the system end's bridge state could resolve differently. With the answer
+held, the system end either completes the access with the answer or sees
+``down`` first and returns ``pslverr``.
+
 The store (``elb_tmr_store``) has one write port behind a fixed-priority
 arbiter whose requesters are an array in priority order: the scrubber's
 recovery, the bridge, the estimator and the scrubber's rewrite.
 
 The mailbox copies the converter status and one toggle per event type to the
-system side. Each event sets a pending bit, and a toggle flips at most once
-per acknowledged copy, so events close together are never lost. The system
-side raises a sticky alarm for each toggle that changed between two complete
-copies, and the first copy after a reset only loads the toggles.
+system side. Each event sets a pending bit, and loading a copy flips the
+toggle of every pending event and clears the pending bits, so a toggle flips
+at most once per copy and events close together are never lost. The system
+end compares the toggles of each copy with those of the copy before and
+raises a sticky alarm for every toggle that changed.
+
+Some copies cannot be compared and only become the system end's baseline:
+the first copy after a system reset, and the first copy after a converter
+reset, which the converter end marks fresh because its toggles restarted from
+zero. A baseline copy raises no alarm, so it must not take any event with it.
+The system end therefore answers a copy on one of two flags,
+``sys_conv_mailbox_ack`` for a compared copy and ``sys_conv_mailbox_baseline``
+for a baseline. The converter end keeps the events of the copy in flight
+(``sent``), and on a baseline answer it puts them back into its pending set,
+so they go with the next copy, which is compared. For example, an over-range
+on the third beat after a converter reset is carried by the fresh copy, comes
+back on the baseline answer, and flips the toggle again in the next copy,
+which raises ``ALARM.OVER_RANGE``. The two answer flags are never high
+together and each falls before the other can rise, so the converter end
+cannot mistake one for the other through its synchronizers.
+
+After a system reset the system end may see the converter end's last request
+once more, although the converter end has already dropped it. A new copy is
+therefore loaded only when the converter end's link is up and it sees no link
+request, and the system end leaves its link request only once it sees the
+mailbox request low, so no copy changes while the system end can still see a
+request for it.
+
+One case raises an alarm twice. If the system end compares a copy and is then
+reset before the converter end has seen the acknowledge, it takes the same
+copy again as its baseline and the events come again in the next copy. The
+alarm is then raised after the reset as well, for an event that came no more
+than a few cycles before it. We accept this, because the converter end cannot
+tell this case from a copy that was never compared.
 
 Clock crossings
 ---------------
@@ -203,10 +250,20 @@ others:
   synchronizer, so the tag has been stable for two system cycles when it is
   used,
 * handshake payload: the APB access held in ``elb_apb_regs`` is taken into
-  a register of the converter end on every edge, and the response and the
-  mailbox copy held on the converter side are loaded by the system end. Each
-  word stays still from before its request or acknowledge changes until the
-  other side has answered.
+  a register of the converter end on every edge, and the answer, the read
+  data and the mailbox copy held on the converter side are loaded by the
+  system end. Each word stays still from before its flag rises until the
+  other side can no longer see the flag in its synchronizer, through a reset
+  of the side that holds it too, so none of these registers has a reset. The
+  request tag is the one exception. The system reset clears it, but the
+  converter end only echoes it into an answer that the reset system end
+  ignores, and that end starts no new access until the acknowledge has
+  dropped.
+
+The system end's checker asserts that the answer, the read data and the
+mailbox copy hold still while a majority of its synchronizer copies hold the
+flag in either stage (``a_answer_still`` and ``a_copy_still``). A single copy
+is left out because an upset there never reaches the vote.
 
 The SDC does not declare the clocks asynchronous, because that leaves all of
 these untimed and nothing then keeps the bits of a Gray pointer, or of a
