@@ -1046,7 +1046,11 @@ Alarms
 Each ``ALARM`` bit is set by its event and stays set until it is cleared by a
 write of 1 under its byte strobe (bits 7:0 under ``pstrb[0]``, bits 11:8
 under ``pstrb[1]``). A set and a write-one-to-clear of the same alarm bit in
-one cycle leave it set. A reset of either domain raises no alarm by itself.
+one cycle leave it set. A reset of either domain raises no alarm by itself,
+but an event whose alarm was set in the last few cycles before ``sys_rst_n``
+falls can set it again after the reset, because the system side takes the
+copy that carried it once more as its baseline and the converter side then
+sends its events again.
 
 Converter-side events (every alarm but underflow) reach the system domain
 through a status copy that is repeated continuously. Several events of one
@@ -1105,9 +1109,10 @@ of its clock after the pin rises.
      - the FIFO is emptied. A beat that ``axis_tvalid`` is presenting stays
        until ``axis_tready`` takes it, and the rest of that block is
        discarded, so the block ends without ``axis_tlast``. ``CONV_READY``
-       falls. Converter-side APB accesses return ``pslverr``. System
-       registers, ``alarm_irq`` and the status copy are kept, and no alarm is
-       raised
+       falls. Converter-side APB accesses return ``pslverr``, except one
+       that the converter side had already answered, which completes with
+       that answer. System registers, ``alarm_irq`` and the status copy are
+       kept, and no alarm is raised
    * - ``sys_rst_n`` alone
      - coefficients, configuration, counts, loop states and frame lock are
        kept, and the loops keep running. Writing into the FIFO stops, and
@@ -1199,6 +1204,8 @@ of each kind, below the variant top's instance ``u_tiadc``.
      - ``u_fifo_wr.u_link.u_req``, ``u_fifo_rd.u_link.u_ack``
    * - bridge and mailbox state, converter end
      - ``u_reg_bridge.u_bridge_control``, ``u_reg_bridge.u_mailbox_control``
+   * - bridge answer (tag and error), converter end, without reset
+     - ``u_reg_bridge.u_answer``
    * - bridge and mailbox state, system end
      - ``u_apb_regs.u_bridge_control``, ``u_apb_regs.u_mailbox_control``
    * - alarms and mask

@@ -184,10 +184,35 @@ example ``lms_clip_lane15 gos 643 sim`` (the halves are ``sim`` and
      - ``stream_underflow``, ``stream_overlap_relock``
      - an underflow provoked by stopping ``adc_clk`` inside a released block,
        and lock regained inside a block that is still being written
+   * - 
+     - ``stream_break_relock_inside_block``
+     - a ``FRAME_CFG`` write from L = 32 to L = 1 inside an admitted block,
+       then a moved pulse at offsets 4 to 31 and a pulse on every beat: a
+       relock inside the old block gives a first block right after it with
+       no mark, and a later relock skips beats and marks the first block
    * - resets
      - ``reset_adc_release_edges``, ``reset_sys_apb``
      - the first pulse that can anchor after a converter reset, and APB
        accesses during and right after a system reset
+   * - 
+     - ``reset_adc_alarm_ovr``, ``reset_sys_alarm_ovr``
+     - an over-range beat on each of the first edges after a converter reset
+       of 1 to 3 cycles, and after a system reset of 0 to 6 cycles, raises
+       ``ALARM.OVER_RANGE`` (events in the copy that the system side takes as
+       its baseline are sent again)
+   * - 
+     - ``reset_adc_ovr_in_reset``
+     - every lane flagged on a beat still in reset (the last edge with the
+       pin low and the first two after it rises): no ``OVR_CAPTURE`` bit, no
+       over-range field in either status copy and no alarm
+   * - 
+     - ``reset_adc_during_ack``
+     - a converter reset swept in 1.37 ns steps across converter-side reads
+       and writes, from the setup phase to after ``pready``: each access
+       completes with the outcome the specification allows, the link returns,
+       and the next write and over-range alarm work. The bridge's answer
+       checker (``a_answer_still``) fires here if the answer moves under the
+       acknowledge
    * - 
      - ``reset_adc_first_okay``, ``reset_adc_first_okay_long``
      - a converter register read started one cycle later after each new
@@ -297,6 +322,11 @@ example ``lms_clip_lane15 gos 643 sim`` (the halves are ``sim`` and
      - ``lms_runaway_locked``
      - a locked coefficient in mid-dwell runs away into its clamp and is
        restored
+   * - 
+     - ``lms_runaway_after_drops``
+     - an offset locked at its clamp drops a gear and then runs away: the
+       drop count returns to 0 with the rest of the loop state, and the
+       coefficient is restored from its snapshot
    * - 
      - ``lms_clip_lane0``, ``lms_clip_lane15``, ``lms_skew_gate_edge``
      - sparse clipping of lane 0 or lane 15 leaves s_0 and s_3 within 16
@@ -597,15 +627,19 @@ target, a missing status file included.
      - a new access starts only when the last one is answered and was
        performed once, an answer is taken only with the tag of the waiting
        access and carries the data and error of that access, every mailbox
-       copy is taken exactly once and whole, each copy toggles exactly the
-       events seen since the one before, and every copy after the first
-       raises the alarm of each event it toggles. The cover run shows an
-       answered access and an alarm raised by a copy
+       copy is taken exactly once and whole, the answer of the acknowledge
+       and the mailbox copy hold still while the system end's synchronizers
+       hold their flags, and, by a ledger of owed events, every compared copy
+       raises every event owed when it was loaded (the events of a copy taken
+       as the baseline are owed again). Either side may be reset again at any
+       step, and access and copy counts are compared until the first such
+       reset. The cover run shows an answered access and an alarm raised by a
+       copy
      - bounded, 30 cycles, both sides on one clock
    * - ``bridge_ratio``
      - as ``bridge``
      - the same assertions with two free clocks, through the link handshake
-       of both ends
+       of both ends, with no reset in mid-traffic
      - bounded, 20 solver steps
 
 The FIFO harness reads a copy of ``elb_pkg`` that ``formal/formal.mk`` makes
@@ -624,8 +658,9 @@ enough for the link handshake and one whole block, and the 20 steps of the
 bridge cover its link handshake only. In all FIFO and bridge runs each side
 leaves reset once, on its own first edge, and the three copies of every
 triplicated register are merged, since they share their reset and see no
-upset there. Resets in mid-traffic are left to the reset
-tests, and upsets to ``tmr_vote`` and the upset tests.
+upset there. Resets in mid-traffic are part of the one-clock ``bridge``
+run only. In the other runs they are left to the reset tests, and upsets to
+``tmr_vote`` and the upset tests.
 
 What the proofs do not reach: a block released at the fill level before its
 last beat is written needs a write side slower than the read side, which the
@@ -659,20 +694,24 @@ the unit, so that the tests check it in the simulator:
      - ``a_lost_slot_ends`` in ``elb_step_drop_chk``
    * - ``fifo``
      - ``a_block_whole``, ``a_block_on_offer``, ``a_block_end``,
-       ``a_beat_kept``, ``a_break_on_start``, ``a_break_after_cause`` and
-       ``a_break_has_cause`` in ``elb_fifo_block_chk``; ``a_ptr_one_bit``,
+       ``a_beat_kept``, ``a_break_on_start``, ``a_break_after_gap``,
+       ``a_break_only_after_gap`` and ``a_gap_has_cause`` in
+       ``elb_fifo_block_chk``; ``a_ptr_one_bit``,
        ``a_count_one_bit``, ``a_no_write_when_full``,
        ``a_no_read_when_empty`` and ``a_release_rule`` in ``elb_fifo_chk``;
        ``a_start_has_user``, ``a_user_outside_block``,
        ``a_last_inside_block``, ``a_break_with_start`` and
        ``a_break_after_abort`` in ``elb_axis_chk``.
        Order and loss are checked bit for bit by the scoreboard. The write
-       side's break checks keep their own list of causes (reset, link loss,
-       a beat offered unlocked, a drop), so they do not restate the RTL's
-       single test of the beat before the block
+       side's break checks compare the mark with the writes at the RAM port
+       (a block start carries it exactly when the beat before was not
+       written), and keep their own list of causes (reset, link loss, a beat
+       offered unlocked, a drop) to check that every gap has one
    * - ``bridge``
-     - ``a_answer_tag``, ``a_one_outstanding``, ``a_copy_raises`` and
-       ``a_first_copy_quiet`` in ``elb_bridge_answer_chk``;
+     - ``a_answer_tag``, ``a_one_outstanding``, ``a_answer_still``,
+       ``a_copy_still``, ``a_copy_raises``, ``a_first_copy_quiet``,
+       ``a_answer_kind`` and ``a_answer_one_hot`` in
+       ``elb_bridge_answer_chk``;
        ``a_copy_toggles`` in ``elb_mailbox_chk``; ``a_request_held``,
        ``a_request_new_tag`` and ``a_payload_stable`` in
        ``elb_control_chk``; ``a_ack_held``, ``a_ack_echoes_tag``,
