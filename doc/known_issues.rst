@@ -97,7 +97,10 @@ Checks not run
        for 20 (its link handshake), because each clock edge takes two steps.
        A block released at the fill level before its last beat is written is
        not reached by any of them, since it needs a write side slower than the
-       read side. Resets in mid-traffic are not part of the proofs.
+       read side. Resets in mid-traffic are part of the one-clock bridge proof
+       only. That proof also passes with the system end's wait for a low
+       mailbox request before it leaves its link request taken out, so the
+       short system reset that needs this wait is not reached at depth 30.
    * - sign-off DRC and LVS of the layout
      - not run to the end. ``make drc`` runs the kit's KLayout deck on a
        routed layout, without the density rules because the flow adds no
@@ -202,6 +205,15 @@ Accepted weaknesses
      - the answer crosses a synchronizer, so the system side cannot tell. The
        value read is the one from before the reset, and a write that landed
        is undone by the reset.
+   * - a converter-side write that the converter side had already performed
+       when ``sys_rst_n`` asserted is performed a second time
+     - the APB access waits through the reset and is sent again once the
+       bridge has linked up, with the same payload. The stored value is the
+       same, but the side effects of the write come twice: a ``FRAME_CFG``
+       write restarts alignment again, a coefficient write returns its loop
+       state to reset again, and a clear of ``OVR_CAPTURE`` or
+       ``SCRUB_COUNT`` also clears what was captured or counted between the
+       two. Found by review of the crossings, with no test.
    * - the system reset test allows an overflow alarm after the reset when
        the FIFO held more than 64 - 2L entries as the reset came
      - a block refused just before the write side learns of a short system
