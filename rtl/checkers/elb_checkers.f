@@ -32,3 +32,4 @@ rtl/checkers/elb_bridge_order_bind.sv
 rtl/checkers/elb_frame_status_bind.sv
 rtl/checkers/elb_step_drop_bind.sv
 rtl/checkers/elb_cover_bind.sv
+rtl/checkers/elb_tiadc_bind.sv
