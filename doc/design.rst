@@ -290,6 +290,11 @@ mailbox copy hold still while a majority of its synchronizer copies hold the
 flag in either stage (``a_answer_still`` and ``a_copy_still``). A single copy
 is left out because an upset there never reaches the vote.
 
+The SDC gives each clock a setup and a hold uncertainty (the converter's
+clock comes from off chip, so ``adc_clk`` takes the larger setup figure),
+every input a transition and every output a load, each figure with its
+reason, and the layout times against them at both corners.
+
 The SDC does not declare the clocks asynchronous, because that leaves all of
 these untimed and nothing then keeps the bits of a Gray pointer, or of a
 payload word, from arriving in different capture cycles. Every path between

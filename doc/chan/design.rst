@@ -882,16 +882,20 @@ synth`` (slow corner, 10.417 ns for ``clk``, ``syn/chan/elb_chan.sdc``),
 counts the TMR copies in the netlist and times the netlist at both corners.
 The tools and their versions are listed in ``tools/README.rst``.
 
-The last run took the whole top to 504,094 cells, 61,753 of them flops, and
-the 16 RAM macros, in 8.02 mm2. The 130 triplicated registers survive as 390
-copies of equal width. The timing report of synthesis (ideal clocks, wires by
-fan-out, before repair) had no late endpoint in the FFT. Its worst setup slack
-at the slow corner was -1.01 ns, on the paths from ``m1_axis_tready`` into the
-corner turn's read state, whose RTL is unchanged since runs that met there.
-The post stage's split adders (stage 6) were up to 0.84 ns late, the stage 5
-sums with the sign's -1 up to 0.51 ns (the tag's fan-out), and some gain and
-difference registers a few tenths of a nanosecond, while the
-layout estimate met the clock with 0.67 ns to spare. The fast corner met
-setup with 2.71 ns. Hold with ideal clocks and no wires was short by 0.33 ns
-(slow) and 0.12 ns (fast), both at a RAM address input, which the layout's
-hold repair is expected to fix. No layout of the channelizer has been run yet.
+The constraints take 0.3 ns of setup and 0.1 ns of hold uncertainty on
+``clk``, a transition on every input and a load on every output, with their
+reasons in the SDC. The last run took the whole top to 503,744 cells, 61,753
+of them flops, and the 16 RAM macros, in 8.01 mm2. The 130 triplicated
+registers survive as 390 copies of equal width. The timing report of
+synthesis (ideal clocks, wires by fan-out, before repair) had its worst setup
+slack at the slow corner, -1.96 ns, on a path from the reset synchronizer into
+the corner turn's read state. The corner timing reports -24.94 ns (slow) and
+-4.46 ns (fast) at the recovery checks of a reset net with 640 loads on one
+inverter, which synthesis leaves for the layout to buffer. Before these
+constraints the report's worst slack was -1.01 ns, on the paths from
+``m1_axis_tready`` into the corner turn's read state, with the post stage's
+split adders (stage 6) up to 0.84 ns late and the stage 5 sums with the sign's
+-1 up to 0.51 ns (the tag's fan-out). Hold with ideal clocks and no wires is
+short by 0.43 ns (slow) and 0.22 ns (fast), both at a RAM address input, which
+the layout's hold repair is expected to fix. No layout of the channelizer
+has been run yet.
