@@ -62,12 +62,14 @@ Targets missed
        model wanders 0.054 LSB, and the cause of the difference is not found.
        A dead zone on the offset window sum is the next change to try. The
        first design left image spurs of -53 dBc and the second -60.9 dBc.
-   * - no negative setup slack before layout (GOS, ``adc_clk``, slow corner)
-     - missed by 0.064 ns (``make synth``), on the path from the register
-       bridge's payload register through the store's write decode into a
-       stored word. The break mark's payload register and the estimator's
-       third design each met on its own (+0.03 and +0.72 ns), and their
-       merge did not. No fix was tried. GO meets with +0.36 ns.
+   * - no negative setup slack before layout (``adc_clk``, slow corner)
+     - missed by 0.053 ns in GOS, into the skew window sum of the estimator's
+       vote, and by 0.010 ns in GO, from the register bridge's payload
+       register through the store's write decode into a stored word
+       (``make synth``). The constraints now take 0.4 ns of setup
+       uncertainty on ``adc_clk``, and which path comes out late moves with
+       every small change of the RTL. No fix was tried. After layout both variants meet with
+       +2.99 ns (GOS) and +3.22 ns (GO) at the slow corner (``make pnr``).
    * - re-convergence within 2^27 samples after a step change of the
        mismatch
      - missed for gain. A +0.5% gain step after settling is under what the
@@ -109,18 +111,10 @@ Checks not run
        whole layout again). GOS and LVS were not run. ``make pnr`` checks
        routing, the router's DRC count and setup and hold slack at both
        corners.
-   * - equivalence and gate-level simulation of the current netlists
-     - partly run. The break mark added tag flops on both FIFO sides and the
-       bridge gained its payload register, and the estimator's third design
-       changed the estimator. ``make equiv`` proved both synthesized
-       netlists and the routed GO netlist with the break mark but before the
-       estimator's change; the routed GOS proof did not finish. ``make gls``
-       and the layout (``make pnr``) were last run before the estimator's
-       change, and the README says which netlist each figure is from.
    * - hold slack before layout
      - reported but not a check. ``make synth`` times hold on the
        synthesized netlist with ideal clocks, no wires and no hold repair,
-       and finds up to 0.69 ns of negative hold slack at SRAM data and
+       and finds up to 0.79 ns of negative hold slack at SRAM data and
        address pins and at outputs. The layout repairs hold, and ``make pnr``
        checks setup and hold at both corners.
    * - review rows with no covering test
@@ -148,17 +142,13 @@ Checks not run
        the CI test ``lms_converge`` checks lock on two seeds per variant.
    * - CI time
      - over the aim of half an hour. The last ``.ci/run`` in a clean clone
-       took 55.9 minutes on 8 cores, beside long spur runs and a mutant run
-       of the table, and the Verilator chain (three testbench builds, then
-       356 runs) took all of it. The simulator chain (lint, elaboration, 360
-       simulator runs, the channelizer's unit bench and measurements, 68
-       mutants and 15 proofs) took 37 minutes beside it. That run failed its
-       test step on the two estimator tests now in the known-issue list, and
-       its mutant step on M056 and M071, whose lines are gone and which have
-       left the table since; ``make mutants`` on the final table killed all
-       66 rows.
+       passed in 47.5 minutes on 8 cores, beside layout, equivalence and
+       gate-level runs for much of it, and the Verilator chain (three
+       testbench builds, then 372 runs) took all of it. The simulator chain
+       (lint, elaboration, 376 simulator runs, the channelizer's unit bench
+       and measurements, 66 mutants and 15 proofs) took 40 minutes beside it.
    * - line coverage of GO alone
-     - 88.0%, under 90%. ``make coverage`` checks the limit over both
+     - 87.9%, under 90%. ``make coverage`` checks the limit over both
        variants together (90.2% of lines, 94.4% of branches), because the
        two share most of their RTL.
 
@@ -312,16 +302,19 @@ not run yet.
    * - Item
      - Result and reason
    * - setup slack at 96 MHz before layout, slow corner
-     - missed after two attempts, best -1.013 ns (``make synth-chan``, 504,094
-       cells, 8.02 mm²). The first pipelined the FFT and the post stage
-       (-2.11 ns to -1.72 ns), the second built the twiddle and gain products
-       from constant slices and nibbles with short adders and moved the
-       commutator sign behind the adders, which cleared every FFT path. The
-       worst path is now ``m1_axis_tready`` (3.125 ns of input delay) into
-       the corner turn's read state, which met in earlier runs of the same
-       RTL, and the post stage's 25-bit adders of stage 6 are up to 0.84 ns
-       late. Synthesis's own layout estimate meets the clock with 0.67 ns to
-       spare, and no layout was run.
+     - missed. With the constraints' clock uncertainty, input transitions and
+       output loads, synthesis reports -1.96 ns (``make synth-chan``, 503,744
+       cells, 8.01 mm²) on a path from the reset synchronizer into the corner
+       turn's read state, and the corner timing reports -24.94 ns (slow) and
+       -4.46 ns (fast) at recovery checks of a reset net with 640 loads on one
+       inverter, which synthesis no longer buffers and which a layout would
+       build as a tree. Before those constraints the best of two attempts
+       was -1.013 ns (504,094 cells, 8.02 mm²). The first attempt pipelined the
+       FFT and the post stage (-2.11 ns to -1.72 ns), the second built the
+       twiddle and gain products from constant slices and nibbles with short
+       adders and moved the commutator sign behind the adders, which cleared
+       every FFT path, and under those constraints the post stage's 25-bit
+       adders of stage 6 were still up to 0.84 ns late. No layout was run.
    * - the plan's 32 cycles of ``tready`` low without loss
      - the design absorbs 30 at any phase with the input back to back and all
        16 channels enabled (``chan_stall_budget`` keeps 32 and is in

@@ -193,27 +193,27 @@ skew).
 | Full-scale clipping bursts, same limits | 0 steps, 67 cycles | 0 steps, 17 cycles | `make test` (`robust_clip_bursts`) |
 | Every protected word scrubbed within 256 cycles, worst time from an upset to agreeing copies | 38 cycles over 111 upsets | 38 cycles over 87 upsets | `make test` (`scrub_single`) |
 | Re-convergence within 2^27 samples (104.9 ms) after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual, 4 seeds | **missed** for gain: gain back on 2 of 4 seeds (81.3 and 94.2 ms), skew back on 4 of 4 (12.3 to 37.4 ms) | **missed**: gain back on none of 4 seeds, 878 to 2,342 ppm from the settled value at the end | `make reconverge SPUR_SEEDS=4` |
-| No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis | **missed** at slow `adc_clk`: slow -0.06 / +0.74 ns, fast +7.32 / +2.76 ns | slow +0.36 / +1.31 ns, fast +7.48 / +3.00 ns | `make synth` |
-| No negative slack on the clock crossings before layout, at most 10.417 ns each way, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.49 / +8.99 ns, fast +8.81 / +9.83 ns | slow +5.95 / +9.09 ns, fast +8.61 / +9.88 ns | `make synth` |
-| Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.69 / -0.08 ns, fast -0.25 / -0.10 ns | slow -0.69 / -0.10 ns, fast -0.25 / -0.10 ns | `make synth` |
-| No negative setup / hold slack after layout, slow corner, `adc_clk` | +3.77 / +0.19 ns | +3.53 / +0.24 ns | `make pnr`, on the netlists with the break mark before the estimator's third design |
-| The same, slow corner, `sys_clk` | +2.31 / +0.40 ns | +1.87 / +0.34 ns | `make pnr`, on the netlists with the break mark before the estimator's third design |
-| The same, fast corner, `adc_clk` | +8.63 / +0.13 ns | +8.46 / +0.17 ns | `make pnr`, on the netlists with the break mark before the estimator's third design |
-| The same, fast corner, `sys_clk` | +3.40 / +0.20 ns | +3.21 / +0.20 ns | `make pnr`, on the netlists with the break mark before the estimator's third design |
-| No negative slack on the clock crossings after layout, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.60 / +9.17 ns, fast +8.86 / +9.91 ns | slow +6.62 / +9.13 ns, fast +8.87 / +9.89 ns | `make pnr`, on the netlists with the break mark before the estimator's third design |
-| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (43.6%) | 0 unrouted, 0 violations (40.5%) | `make pnr`, on the netlists with the break mark before the estimator's third design |
-| Cells and area after synthesis, with the macros | 213,753 cells, 3.32 mm² | 79,517 cells, 1.59 mm² | `make synth` |
-| Every triplicated register kept as three copies | 240 registers (8,664 flops) | 209 registers (6,618 flops) | `make synth` |
-| Synthesized netlist proved equal to the RTL | proved with the break mark, before the estimator's third design (not repeated) | proved with the break mark, before the estimator's third design (not repeated) | `make equiv` |
-| Routed netlist proved equal to the RTL | proved before the break mark (not repeated) | proved with the break mark, before the estimator's third design (not repeated) | `make equiv EQ_NETLIST=routed` |
-| Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass, before the break mark (not repeated) | pass, before the break mark (not repeated) | `make gls` |
+| No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis and the constraints' clock uncertainty, input transitions and output loads | **missed** at slow `adc_clk`: slow -0.05 / +0.59 ns, fast +7.12 / +2.45 ns | **missed** at slow `adc_clk`: slow -0.01 / +0.84 ns, fast +7.09 / +2.66 ns | `make synth` |
+| No negative slack on the clock crossings before layout, at most 10.417 ns each way, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.16 / +8.88 ns, fast +8.69 / +9.79 ns | slow +6.25 / +8.97 ns, fast +8.72 / +9.83 ns | `make synth` |
+| Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.79 / -0.17 ns, fast -0.35 / -0.14 ns | slow -0.79 / -0.14 ns, fast -0.35 / -0.14 ns | `make synth` |
+| No negative setup / hold slack after layout, slow corner, `adc_clk` | +2.99 / +0.32 ns | +3.22 / +0.29 ns | `make pnr`, on the final netlists |
+| The same, slow corner, `sys_clk` | +1.66 / +0.23 ns | +1.43 / +0.33 ns | `make pnr`, on the final netlists |
+| The same, fast corner, `adc_clk` | +8.12 / +0.12 ns | +8.19 / +0.10 ns | `make pnr`, on the final netlists |
+| The same, fast corner, `sys_clk` | +2.93 / +0.20 ns | +2.82 / +0.19 ns | `make pnr`, on the final netlists |
+| No negative slack on the clock crossings after layout, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.59 / +8.96 ns, fast +8.88 / +9.84 ns | slow +6.84 / +9.03 ns, fast +8.97 / +9.87 ns | `make pnr`, on the final netlists |
+| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (44.9%) | 0 unrouted, 0 violations (42.6%) | `make pnr`, on the final netlists |
+| Cells and area after synthesis, with the macros | 214,530 cells, 3.33 mm² | 80,660 cells, 1.60 mm² | `make synth` |
+| Every triplicated register kept as three copies | 242 registers (8,703 flops) | 211 registers (6,657 flops) | `make synth` |
+| Synthesized netlist proved equal to the RTL | proved | proved | `make equiv` |
+| Routed netlist proved equal to the RTL | proved | proved | `make equiv EQ_NETLIST=routed` |
+| Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass | pass | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
-| Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (331 lines of Elbeuf-TIADC over both variants, 25 of the channelizer, and 4 chained lines in the simulator only: 716 runs) | 711 runs pass; the other 5 are the listed known issues (`lms_clip_lane15` seed 643 in the simulator, `lms_runaway_skew0` seed 912 in both, `chan_stall_budget` in both) | one run for both variants | `make test` |
-| At least 90% of lines and branches, checked over both variants together (90.2% and 94.4%) | lines 92.2%, branches 95.3% | lines 88.0%, branches 93.5% | `make coverage` |
+| Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (347 lines of Elbeuf-TIADC over both variants, 25 of the channelizer, and 4 chained lines in the simulator only: 748 runs) | 743 runs pass; the other 5 are the listed known issues (`lms_clip_lane15` seed 643 in the simulator, `lms_runaway_skew0` seed 912 in both, `chan_stall_budget` seed 181 in both) | one run for both variants | `make test` |
+| At least 90% of lines and branches, checked over both variants together (90.2% and 94.4%) | lines 92.2%, branches 95.2% | lines 87.9%, branches 93.5% | `make coverage` |
 | Every cover point of the verification plan hit | 60 of 60, counted over both variants | counted over both variants | `make coverage` |
-| Every proof passes, with its kind and depth in `doc/verification.rst` | 15 of 15 (unit harnesses, one run for both variants and the channelizer): TMR vote, store, scrubber, step engine and the corner turn's control complete, FIFO, bridge and the corner turn's data bounded, five cover runs | one run for both variants | `make formal` |
+| Every proof passes, with its kind and depth in `doc/verification.rst` | 15 of 15 (unit harnesses, one run for both variants and the channelizer): TMR vote, store, scrubber, step engine and the corner turn's control complete, FIFO, bridge (with resets of either side in mid-traffic, on one clock) and the corner turn's data bounded, five cover runs | one run for both variants | `make formal` |
 | Every mutant row killed or proved equivalent, at most two waived | 57 rows: 51 killed by their tests, 4 proved equivalent in an earlier run (M036, M046 and M053 by eqy, M055 by a whole-unit proof of `elb_lms_step` in each variant; `make mutant-proofs` was not run again), 2 waived with their reasons (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
-| CI within half an hour | **missed**: 55.9 minutes for `.ci/run` in a clean clone on 8 cores, beside long spur and mutant runs (the Verilator chain took all of it) | one run for both variants | `make ci` |
+| CI within half an hour | **missed**: 47.5 minutes for `.ci/run` in a clean clone on 8 cores, beside layout, equivalence and gate-level runs for much of it (the Verilator chain took all of it) | one run for both variants | `make ci` |
 
 The pass or fail spur figure averages 16 consecutive records of 16,384 points
 taken with the loops held after 2^30 samples, with the tones on bins of the
@@ -222,6 +222,9 @@ record only while the loops are held. One record alone already reads about
 the average lowers that floor by 12 dB and leaves every spur as it is. The
 known issues list the averaging as a departure from the requirements. The
 design notes give the loop model's figures per gear and what limits them.
+The lock, spur and re-convergence figures were measured before the last mends
+of the register bridge, the status mailbox and the ingress's over-range
+capture, which change neither the datapath nor the estimator.
 
 
 ### Channelizer
@@ -246,9 +249,9 @@ it.
 | A single upset in one TMR copy changes no output, and `UPSETS` counts it | pass, 390 flips over the 130 triplicated registers | `make test` (`chan_upset_tmr`) |
 | An upset in a datapath flop or RAM word changes only the samples in flight, never alignment | pass | `make test` (`chan_upset_data`, `chan_upset_ram`) |
 | Lint and elaboration clean | clean | `make lint`, `make elab` |
-| No negative setup slack before layout at 96 MHz, slow / fast corner, with the wire estimate of synthesis | **missed** at the slow corner: slow -1.01 ns, fast +2.71 ns | `make synth-chan` |
-| Hold slack before layout, ideal clocks and no wires (indicative only) | slow -0.33 ns, fast -0.12 ns, at RAM inputs | `make synth-chan` |
-| Cells and area after synthesis, with the 16 macros | 504,094 cells (61,753 flops), 8.02 mm² | `make synth-chan` |
+| No negative setup slack before layout at 96 MHz, slow / fast corner, with the wire estimate of synthesis and the constraints' clock uncertainty, input transitions and output loads | **missed**: -1.96 ns in synthesis's own report (a data pin of the corner turn's read state, from the reset synchronizer). The corner timing reports slow -24.94 ns and fast -4.46 ns at recovery checks of a reset net that synthesis leaves unbuffered (640 loads on one inverter) | `make synth-chan` |
+| Hold slack before layout, ideal clocks and no wires (indicative only) | slow -0.43 ns, fast -0.22 ns, at RAM inputs | `make synth-chan` |
+| Cells and area after synthesis, with the 16 macros | 503,744 cells (61,753 flops), 8.01 mm² | `make synth-chan` |
 | Every triplicated register kept as three copies | 130 registers (390 copies) | `make synth-chan` |
 | Corner turn proved: slot control, data to its beat place, covers | control by abc pdr (unbounded), data by bmc to depth 28, cover to depth 56 | `make formal` (`chan_corner*`) |
 | Every mutant row killed | 15 rows, 15 killed | `make mutants` |
