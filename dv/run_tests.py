@@ -38,13 +38,18 @@ def parse_list(path):
         line = strip_comment(raw)
         if not line:
             continue
-        words = line.split()
-        if len(words) < 3 or words[1] not in VARIANTS or not words[2].isdigit() or int(words[2]) < 1:
-            raise ListError(f"{path}:{number}: expected '<test> <{'|'.join(VARIANTS)}> <seed >= 1> [+plusargs]': {raw}")
-        if any(not word.startswith("+") for word in words[3:]):
-            raise ListError(f"{path}:{number}: plusargs must start with '+': {raw}")
-        tests.append({"name": words[0], "variant": words[1], "seed": int(words[2]), "plusargs": words[3:]})
+        usage = f"expected '<test> <{'|'.join(VARIANTS)}> <seed >= 1> [+plusargs]'"
+        tests.append(parse_run(line.split(), f"{path}:{number}", usage, raw))
     return tests
+
+
+def parse_run(words, where, usage, raw):
+    """One run as a list line names it: test, variant, seed and plusargs."""
+    if len(words) < 3 or words[1] not in VARIANTS or not words[2].isdigit() or int(words[2]) < 1:
+        raise ListError(f"{where}: {usage}: {raw}")
+    if any(not word.startswith("+") for word in words[3:]):
+        raise ListError(f"{where}: plusargs must start with '+': {raw}")
+    return {"name": words[0], "variant": words[1], "seed": int(words[2]), "plusargs": words[3:]}
 
 
 def line_key(test):
@@ -82,16 +87,14 @@ def parse_known_file(path):
         body, _, reason = raw.partition("#")
         words = body.split()
         where = f"{path}:{number}"
-        if (len(words) < 4 or words[1] not in VARIANTS or not words[2].isdigit() or int(words[2]) < 1
-                or not reason.strip()):
+        if len(words) < 4 or not reason.strip():
             raise ListError(f"{where}: {usage}: {raw}")
-        if any(not word.startswith("+") for word in words[3:-1]):
-            raise ListError(f"{where}: plusargs must start with '+': {raw}")
+        run = parse_run(words[:-1], where, usage, raw)
         simulators = words[-1].split(",")
         if any(s not in SIMULATORS for s in simulators) or len(set(simulators)) != len(simulators):
             raise ListError(f"{where}: {usage}: {raw}")
-        entries.append({"key": (words[0], words[1], int(words[2]), tuple(words[3:-1])),
-                        "simulators": simulators, "reason": reason.strip(), "where": where})
+        entries.append({"key": line_key(run), "simulators": simulators, "reason": reason.strip(),
+                        "where": where})
     return entries
 
 
