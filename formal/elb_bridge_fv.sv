@@ -280,7 +280,7 @@ module elb_bridge_fv
   always_ff @(posedge conv_clk) begin
     if (conv_started_q && quiet && conv_respond) begin
       assert (performed_q + COUNT_W'(1) == issued_q);
-      assert (sys_conv_tag == u_sys.bridge_q.tag);
+      assert (sys_conv_tag == u_sys.transfer_q.tag);
     end
   end
 

@@ -5,9 +5,11 @@
 // captured into payload flops and sent across as one request with a one-bit tag, and the
 // transfer completes only on an acknowledge that carries the same tag. After a reset of
 // either side a link handshake confirms that the converter end has finished any old access
-// before a new one starts. Mailbox copies set the sticky alarms for every event toggle that
-// differs from the previous copy, and a copy that can only serve as the baseline is answered
-// on a flag of its own, so that the converter end sends its events again.
+// before a new one starts, and a transfer held through our reset that the converter end had
+// already performed is answered from that performance instead of being sent again. Mailbox
+// copies set the sticky alarms for every event toggle that differs from the previous copy,
+// and a copy that can only serve as the baseline is answered on a flag of its own, so that
+// the converter end sends its events again.
 module elb_apb_regs
   import elb_pkg::*;
 #(
@@ -77,9 +79,14 @@ module elb_apb_regs
     logic                  conv_lost;
     access_state_e access;
     logic                  request;
-    logic                  tag;
     logic                  error;
   } bridge_control_t;
+
+  // Transfer sent across, kept through our reset like the APB transfer it belongs to
+  typedef struct packed {
+    logic held;
+    logic tag;
+  } transfer_t;
 
   // The two answers of a copy are one-hot, so the converter end never sees one turn into the
   // other through its synchronizers
@@ -104,9 +111,12 @@ module elb_apb_regs
       conv_lost: 1'b0,
       access : ACCESS_IDLE,
       request: 1'b0,
-      tag: 1'b0,
       error: 1'b0
   };
+
+  // The sent transfer keeps no reset. It clears on any edge outside an access phase, so it
+  // takes no initial value on trust.
+  localparam logic [2:0] TRANSFER_RST_N = 3'b111;
 
   localparam mailbox_control_t MAILBOX_RESET = '{
       ack: 1'b0,
@@ -159,6 +169,9 @@ module elb_apb_regs
   bridge_control_t                     bridge_q;
   logic                                link_ok;
   logic                                ack_match;
+  logic                                performed;
+  transfer_t                           transfer_d;
+  transfer_t                           transfer_q;
   logic                                payload_load;
   logic                                response_load;
   logic                                bridge_ready;
@@ -252,7 +265,13 @@ module elb_apb_regs
   // stay still while any stage of our synchronizer holds the acknowledge, so they are read
   // directly and qualified by the synchronized acknowledge.
   assign link_ok   = bridge_q.link == LINK_UP && !conv_seen.down;
-  assign ack_match = conv_seen.ack && conv_sys_ack_tag == bridge_q.tag;
+  assign ack_match = conv_seen.ack && conv_sys_ack_tag == transfer_q.tag;
+
+  // The converter end's answer holds the tag of the last access it performed, and a new
+  // access always takes the other tag. A transfer still held after our reset whose tag the
+  // answer carries was therefore performed before the reset. The answer holds still from
+  // the link handshake on, so it is read directly.
+  assign performed = transfer_q.held && conv_sys_ack_tag == transfer_q.tag;
 
   always_comb begin
     bridge_d      = bridge_q;
@@ -289,10 +308,13 @@ module elb_apb_regs
     // Access
     case (bridge_q.access)
       ACCESS_IDLE: begin
-        if (bridge_start && link_ok) begin
+        if (bridge_start && link_ok && performed) begin
+          response_load   = 1'b1;
+          bridge_d.error  = conv_sys_error;
+          bridge_d.access = ACCESS_RESPOND;
+        end else if (bridge_start && link_ok) begin
           payload_load     = 1'b1;
           bridge_d.request = 1'b1;
-          bridge_d.tag     = !bridge_q.tag;
           bridge_d.access  = ACCESS_BUSY;
         end else if (bridge_start && (bridge_q.conv_lost || conv_seen.down)) begin
           bridge_ready = 1'b1;
@@ -333,6 +355,26 @@ module elb_apb_regs
       .q     (bridge_q)
   );
 
+  // Sent transfer
+  always_comb begin
+    transfer_d = transfer_q;
+    if (payload_load) begin
+      transfer_d.held = 1'b1;
+      transfer_d.tag  = !conv_sys_ack_tag;
+    end
+    if (!(apb_psel && apb_penable) || apb_pready) transfer_d.held = 1'b0;
+  end
+
+  elb_tmr_reg #(
+      .WIDTH($bits(transfer_t))
+  ) u_transfer (
+      .clk   (clk),
+      .rst_n (TRANSFER_RST_N),
+      .enable(1'b1),
+      .d     (transfer_d),
+      .q     (transfer_q)
+  );
+
   // Bridge payload
   // These flops hold data, not control, and the system reset does not clear them: a request
   // that the converter end saw before the reset must still find its payload intact.
@@ -354,7 +396,7 @@ module elb_apb_regs
   end
 
   assign sys_conv_request = bridge_q.request;
-  assign sys_conv_tag = bridge_q.tag;
+  assign sys_conv_tag = transfer_q.tag;
   assign sys_conv_write = payload_write_q;
   assign sys_conv_addr = payload_addr_q;
   assign sys_conv_wdata = payload_wdata_q;

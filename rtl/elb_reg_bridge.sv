@@ -4,7 +4,8 @@
 // request through the synchronizers, perform the access in a single cycle against the voted
 // store (merge the strobes, check the merged value, write or read), and answer with an
 // acknowledge that echoes the request tag. A link handshake with the system end restarts
-// the bridge after a reset of either side. The mailbox repeatedly copies the converter
+// the bridge after a reset of either side, and the answer keeps the tag of the last access
+// performed, which tells the system end after its own reset whether to send a held access. The mailbox repeatedly copies the converter
 // status and one toggle per event to the system side with its own request and acknowledge,
 // and sends the events of a copy again when the system end took that copy as its baseline.
 module elb_reg_bridge
@@ -144,6 +145,7 @@ module elb_reg_bridge
   logic                                      start;
   logic                                      respond;
   logic                                      respond_error;
+  logic                                      answer_load;
   logic             [        APB_DATA_W-1:0] read_data;
   logic             [        APB_DATA_W-1:0] response_data_q;
   logic             [      STORE_ADDR_W-1:0] store_index;
@@ -187,9 +189,8 @@ module elb_reg_bridge
   // synchronized request, so the access decode gets a whole cycle instead of the crossing's
   // bound. The crossing settles within one system clock period, shorter than ours, so the
   // register holds the stable payload by the edge on which the synchronized request rises.
-  // The tag is read directly and only echoed into the answer. A system reset may clear it
-  // under a request that we still see, but the system end then ignores that answer and waits
-  // for our acknowledge to drop before it sends a new access.
+  // The tag is read directly and only echoed into the answer. The system end keeps it through
+  // its own reset, so it holds still with the payload.
   always_ff @(posedge clk) begin
     payload_q <= '{
         write: sys_conv_write,
@@ -342,14 +343,20 @@ module elb_reg_bridge
       .q     (bridge_q)
   );
 
-  assign answer_d = '{tag: sys_conv_tag, error: respond_error};
+  // Once after our own reset the answer is loaded in the link handshake, when the system
+  // end reads none, so that it is known from power-up on. Its error is set: a transfer that
+  // the system end held through resets of both ends and that carries this tag is answered
+  // with pslverr, like any access that meets a converter reset.
+  assign answer_load = respond || (bridge_q.link == LINK_RESET && bridge_d.link == LINK_ACK);
+  assign answer_d    = respond ? '{tag: sys_conv_tag, error: respond_error}
+                               : '{tag: 1'b0, error: 1'b1};
 
   elb_tmr_reg #(
       .WIDTH($bits(answer_t))
   ) u_answer (
       .clk   (clk),
       .rst_n (ANSWER_RST_N),
-      .enable(respond),
+      .enable(answer_load),
       .d     (answer_d),
       .q     (answer_q)
   );

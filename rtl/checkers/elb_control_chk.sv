@@ -66,15 +66,14 @@ module elb_control_chk
       {sys_conv_tag, sys_conv_write, sys_conv_addr, sys_conv_wdata, sys_conv_strobe}
   ));
 
-  // A new request starts from an idle acknowledge with a new tag
+  // A request starts from an idle acknowledge with a tag that the converter end's answer does
+  // not hold, so it is always performed
   a_request_new_tag :
   assert property (@(posedge clk) disable iff (!run)
     !sys_conv_request ##1 sys_conv_request
     |-> $past(
       !conv_ack_seen
-  ) && sys_conv_tag != $past(
-      sys_conv_tag
-  ));
+  ) && sys_conv_tag != conv_sys_ack_tag);
 
   // Mailbox acknowledge held until the request drops
   a_mailbox_ack_held :
