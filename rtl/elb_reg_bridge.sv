@@ -5,9 +5,10 @@
 // store (merge the strobes, check the merged value, write or read), and answer with an
 // acknowledge that echoes the request tag. A link handshake with the system end restarts
 // the bridge after a reset of either side, and the answer keeps the tag of the last access
-// performed, which tells the system end after its own reset whether to send a held access. The mailbox repeatedly copies the converter
-// status and one toggle per event to the system side with its own request and acknowledge,
-// and sends the events of a copy again when the system end took that copy as its baseline.
+// performed, which tells the system end after its own reset whether to send a held access.
+// The mailbox repeatedly copies the converter status and one toggle per event to the system
+// side with its own request and acknowledge, and sends the events of a copy again when the
+// system end took that copy as its baseline.
 module elb_reg_bridge
   import elb_pkg::*;
 (
@@ -125,6 +126,7 @@ module elb_reg_bridge
   // synchronized acknowledge, which stays high for up to two of its edges after a converter
   // reset, and a tag or error cleared there would change its bridge state between its edges.
   localparam logic [2:0] ANSWER_RST_N = 3'b111;
+  localparam answer_t LINK_ANSWER = '{tag: 1'b0, error: 1'b1};
 
   localparam mailbox_control_t MAILBOX_RESET = '{
       state: MAILBOX_IDLE,
@@ -348,8 +350,7 @@ module elb_reg_bridge
   // the system end held through resets of both ends and that carries this tag is answered
   // with pslverr, like any access that meets a converter reset.
   assign answer_load = respond || (bridge_q.link == LINK_RESET && bridge_d.link == LINK_ACK);
-  assign answer_d    = respond ? '{tag: sys_conv_tag, error: respond_error}
-                               : '{tag: 1'b0, error: 1'b1};
+  assign answer_d    = respond ? '{tag: sys_conv_tag, error: respond_error} : LINK_ANSWER;
 
   elb_tmr_reg #(
       .WIDTH($bits(answer_t))
