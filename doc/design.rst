@@ -134,11 +134,15 @@ does. Data that is not control is single copy: the sample pipeline, the RAM,
 the output buffer data, the bridge payload, the bridge read data and the
 mailbox copy.
 
-Two triplicated registers have no reset: the FIFO entry tags and the answer
-of the bridge acknowledge (its tag and error). The other domain reads both
-directly, and a reset of their own domain must not change them while it
-does (see `Clock crossings`_). They are written before anything reads them,
-so nothing depends on their value at power-up.
+Three triplicated registers have no reset: the FIFO entry tags, the answer
+of the bridge acknowledge (its tag and error) and the system end's sent
+bridge transfer (its held flag and tag). The other domain reads the FIFO
+tags, the answer and the tag of the sent transfer directly, and a reset of
+their own domain must not change them while it does (see `Clock
+crossings`_). The sent transfer must also outlive
+a system reset, like the APB access it belongs to (see `Registers`_). They
+are written or cleared before anything reads them, so nothing depends on
+their value at power-up.
 
 Frame aligner
 -------------
@@ -219,6 +223,49 @@ of the system end's bridge state could resolve differently. With the answer
 held, the system end either completes the access with the answer or sees
 ``down`` first and returns ``pslverr``.
 
+The tag also tells the system end whether a transfer has been performed. The
+answer holds the tag of the last access that the converter end performed, and
+a new access takes the other tag, so the converter end always performs it
+(``a_request_new_tag`` in the control checker). The system end keeps the
+transfer it sent, a held flag and the tag, in ``u_transfer``. This register
+has no reset, and its flag clears on any edge outside an access phase and on
+``pready``, so a system reset leaves the flag set for as long as the master
+keeps the access phase. After the relink the system end compares the tag of a
+held transfer with the answer. If they match, the converter end performed the
+transfer before or during the reset, and the system end completes it from the
+answer (error and read data) without sending it again. Otherwise it sends the
+transfer with the same tag. For this check the answer is read without an
+acknowledge, which is safe because it holds still from the link handshake
+until the converter end performs the next access.
+
+For example, take a ``FRAME_CFG`` write while the answer holds tag 0:
+
+#. The system end sends the write with tag 1. The converter end writes the
+   store, which restarts alignment, and loads tag 1 into the answer.
+#. ``sys_rst_n`` falls before ``pready``. The system end's bridge state
+   returns to reset, so its request falls and its link request rises, but the
+   master keeps the access phase and ``u_transfer`` keeps the flag and tag 1.
+#. The converter end sees the request fall, drops its acknowledge and goes
+   through the link handshake. The answer keeps tag 1, because the converter
+   end was not reset.
+#. The system end's link comes up on edge u. In the cycle after it, the
+   system end finds tag 1 in the answer, so it moves to ``ACCESS_RESPOND`` on
+   edge u+1 with the answer's error and raises ``pready``, and the transfer
+   completes on edge u+2. The store was written once and alignment restarted
+   once.
+
+After its own reset the converter end loads the answer once, on its step
+from ``LINK_RESET`` to ``LINK_ACK``, with tag 0 and the error set. The system
+end reads no answer at that point, because it is waiting in the link
+handshake itself. The load makes the answer known from power-up on, which the
+tag rule needs for the first access. It also settles a transfer that the
+system end held through resets of both ends without seeing ``down``. Without
+the load, a transfer that the converter end performed before its reset would
+complete normally from the old answer, although the reset has undone it.
+With the load, a held transfer with tag 0 completes with ``pslverr``, like
+any access that meets a converter reset, and one with tag 1 is sent and
+performed after the converter reset.
+
 The store (``elb_tmr_store``) has one write port behind a fixed-priority
 arbiter whose requesters are an array in priority order: the scrubber's
 recovery, the bridge, the estimator and the scrubber's rewrite.
@@ -280,10 +327,9 @@ others:
   system end. Each word stays still from before its flag rises until the
   other side can no longer see the flag in its synchronizer, through a reset
   of the side that holds it too, so none of these registers has a reset. The
-  request tag is the one exception. The system reset clears it, but the
-  converter end only echoes it into an answer that the reset system end
-  ignores, and that end starts no new access until the acknowledge has
-  dropped.
+  request tag is read directly into the answer rather than through the
+  payload register, and it is kept in the system end's sent transfer, which
+  has no reset either.
 
 The system end's checker asserts that the answer, the read data and the
 mailbox copy hold still while a majority of its synchronizer copies hold the

@@ -1012,7 +1012,9 @@ The access returns ``pslverr`` with no change anywhere in these cases:
   or before it has linked up again after a reset
 * a converter-side access during which the converter domain enters reset,
   when the converter side had not yet answered. If it had answered, the access
-  may complete either way, and a write that landed is then undone by the reset
+  may complete either way, and a write that landed is then undone by the
+  reset. An access held through overlapping resets of both domains follows
+  `Resets`_ instead
 
 Note that a ``FRAME_CFG`` write restarts frame alignment as described under
 `Framing`_, even when it writes the value already there.
@@ -1147,15 +1149,38 @@ again. In both cases that block carries the break mark (``axis_tuser`` reads
 The register bridge follows the same rule. After ``sys_rst_n``, no
 converter-side access starts until the converter side has confirmed that any
 access from before the reset has ended, and the access waits with
-``apb_pready`` low meanwhile. A converter-side write that was in flight when
-``sys_rst_n`` asserted is either performed in full or not at all. After
-``adc_rst_n``, converter-side accesses return ``pslverr`` until the converter
-side is back and linked, and ``CONV_READY`` rises when they are served again.
-An access in the first cycle after either reset ends therefore completes,
-possibly after wait states, with a defined result: a system register access
-behaves normally, and a converter register access either succeeds or returns
-``pslverr`` with no change. Software that must not see ``pslverr`` waits for
-``CONV_READY``.
+``apb_pready`` low meanwhile. After ``adc_rst_n``, converter-side accesses
+return ``pslverr`` until the converter side is back and linked, and
+``CONV_READY`` rises when they are served again. An access in the first cycle
+after either reset ends therefore completes, possibly after wait states, with
+a defined result: a system register access behaves normally, and a converter
+register access either succeeds or returns ``pslverr`` with no change.
+Software that must not see ``pslverr`` waits for ``CONV_READY``.
+
+A converter-side read or write that the master holds through a reset of the
+system domain alone (``psel``, ``penable``, ``paddr``, ``pwdata`` and
+``pstrb`` unchanged) is performed at most once. If the converter side had
+performed it by the time the bridge links up again, which it can still do in
+the first few ``adc_clk`` cycles of the reset, it is not performed again and
+completes with the answer of that performance: ``pslverr`` as it was then, and
+for a read the data that was read. In that case ``apb_pready`` rises on the
+``sys_clk`` edge on which ``CONV_READY`` rises on the ``status`` port, and the
+transfer completes on the next edge. Otherwise the access is performed once
+the bridge has linked up again, with the timing of an access whose access
+phase starts on the ``sys_clk`` edge before the one on which ``CONV_READY``
+rises on the ``status`` port (see `Register map`_). A transfer that the master
+abandons during the reset (``psel`` dropped before ``pready``) may or may not
+have been performed, and the next converter-side transfer is performed
+normally.
+
+When both domains are reset while an access is held, the outcome depends on
+what the system side sees once out of its own reset. If it sees the converter
+side down before the bridge has linked up again, the access returns
+``pslverr``. If it does not, because the converter side had already left its
+reset and answered the link request, the access either completes with
+``pslverr`` or is performed once after the converter reset. A write that had
+landed before the converter reset is undone by that reset, as for any
+converter reset.
 
 A reset of one copy of the reset synchronizers is covered under
 `Protected state`_.
@@ -1206,6 +1231,8 @@ of each kind, below the variant top's instance ``u_tiadc``.
      - ``u_reg_bridge.u_bridge_control``, ``u_reg_bridge.u_mailbox_control``
    * - bridge answer (tag and error), converter end, without reset
      - ``u_reg_bridge.u_answer``
+   * - bridge sent transfer (held flag and tag), system end, without reset
+     - ``u_apb_regs.u_transfer``
    * - bridge and mailbox state, system end
      - ``u_apb_regs.u_bridge_control``, ``u_apb_regs.u_mailbox_control``
    * - alarms and mask
@@ -1221,10 +1248,24 @@ The reset synchronizer of copy i in each domain is
 ``u_adc_reset_sync.gen_copy[i].u_sync`` or
 ``u_sys_reset_sync.gen_copy[i].u_sync``, with its output flop ``sync_q``.
 Forcing ``sync_q`` of one of them low for one clock resets one copy of every
-protected register of that domain, which the other two copies outvote. A few
-single-copy registers take the reset of copy 0: the ``status`` output register
-and the system end's read data register. An upset in that synchronizer can clear
-``status`` for one ``sys_clk`` cycle, and it recovers on the next.
+protected register of that domain that has a reset, which the other two copies
+outvote. The FIFO entry tags, the bridge answer and the bridge sent transfer
+have no reset and are not affected. A few single-copy registers take the reset
+of copy 0: the ``status`` output register and the system end's read data
+register. An upset in that synchronizer can clear ``status`` for one
+``sys_clk`` cycle, and it recovers on the next.
+
+The bridge answer and the sent transfer keep no reset because each must
+outlive a reset of its own domain. The system side can still be reading the
+answer under an acknowledge that it saw before a converter reset, and the sent
+transfer records whether an APB access that the master holds through a system
+reset has already been sent to the converter side. Neither relies on its value
+at power-up. The converter side loads the answer (tag 0, error set) in the
+link handshake after its own reset, before the system side can read it. The
+held flag of the sent transfer is cleared on every ``sys_clk`` edge outside an
+access phase (``apb_psel`` and ``apb_penable`` not both high) and on every
+edge with ``apb_pready`` high, and its tag is written whenever a transfer is
+sent, before anything uses it.
 
 Estimator
 ---------

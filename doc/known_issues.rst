@@ -190,20 +190,12 @@ Accepted weaknesses
        only read while an answer is pending.
    * - an upset in a datapath flop corrupts the samples that pass through it
      - the datapath is not triplicated, as the requirements accept
-   * - a converter-side access during which the converter domain enters reset
-       may complete normally if the converter side had already answered
+   * - a converter-side access during which the converter domain alone
+       enters reset may complete normally if the converter side had already
+       answered
      - the answer crosses a synchronizer, so the system side cannot tell. The
        value read is the one from before the reset, and a write that landed
        is undone by the reset.
-   * - a converter-side write that the converter side had already performed
-       when ``sys_rst_n`` asserted is performed a second time
-     - the APB access waits through the reset and is sent again once the
-       bridge has linked up, with the same payload. The stored value is the
-       same, but the side effects of the write come twice: a ``FRAME_CFG``
-       write restarts alignment again, a coefficient write returns its loop
-       state to reset again, and a clear of ``OVR_CAPTURE`` or
-       ``SCRUB_COUNT`` also clears what was captured or counted between the
-       two. Found by review of the crossings, with no test.
    * - the system reset test allows an overflow alarm after the reset when
        the FIFO held more than 64 - 2L entries as the reset came
      - a block refused just before the write side learns of a short system
