@@ -1157,9 +1157,11 @@ a defined result: a system register access behaves normally, and a converter
 register access either succeeds or returns ``pslverr`` with no change.
 Software that must not see ``pslverr`` waits for ``CONV_READY``.
 
-A converter-side read or write that the master holds through a reset of the
-system domain alone (``psel``, ``penable``, ``paddr``, ``pwdata`` and
-``pstrb`` unchanged) is performed at most once. If the converter side had
+A converter-side write that was in flight when ``sys_rst_n`` asserted is
+either performed in full or not at all, and never twice. A converter-side read
+or write that the master holds through a reset of the system domain alone
+(``psel``, ``penable``, ``paddr``, ``pwdata`` and ``pstrb`` unchanged) is
+performed at most once. If the converter side had
 performed it by the time the bridge links up again, which it can still do in
 the first few ``adc_clk`` cycles of the reset, it is not performed again and
 completes with the answer of that performance: ``pslverr`` as it was then, and
