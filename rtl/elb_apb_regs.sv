@@ -115,7 +115,8 @@ module elb_apb_regs
   };
 
   // The sent transfer keeps no reset. It clears on any edge outside an access phase, so it
-  // takes no initial value on trust.
+  // takes no initial value on trust, and the converter end reads its tag in the link
+  // handshake after a converter reset.
   localparam logic [2:0] TRANSFER_RST_N = 3'b111;
 
   localparam mailbox_control_t MAILBOX_RESET = '{
@@ -362,7 +363,7 @@ module elb_apb_regs
       transfer_d.held = 1'b1;
       transfer_d.tag  = !conv_sys_ack_tag;
     end
-    if (!(apb_psel && apb_penable) || apb_pready) transfer_d.held = 1'b0;
+    if (!(apb_psel && apb_penable) || apb_pready) transfer_d = '0;
   end
 
   elb_tmr_reg #(

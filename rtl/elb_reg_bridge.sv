@@ -126,7 +126,6 @@ module elb_reg_bridge
   // synchronized acknowledge, which stays high for up to two of its edges after a converter
   // reset, and a tag or error cleared there would change its bridge state between its edges.
   localparam logic [2:0] ANSWER_RST_N = 3'b111;
-  localparam answer_t LINK_ANSWER = '{tag: 1'b0, error: 1'b1};
 
   localparam mailbox_control_t MAILBOX_RESET = '{
       state: MAILBOX_IDLE,
@@ -147,6 +146,7 @@ module elb_reg_bridge
   logic                                      start;
   logic                                      respond;
   logic                                      respond_error;
+  logic                                      link_load;
   logic                                      answer_load;
   logic             [        APB_DATA_W-1:0] read_data;
   logic             [        APB_DATA_W-1:0] response_data_q;
@@ -191,8 +191,8 @@ module elb_reg_bridge
   // synchronized request, so the access decode gets a whole cycle instead of the crossing's
   // bound. The crossing settles within one system clock period, shorter than ours, so the
   // register holds the stable payload by the edge on which the synchronized request rises.
-  // The tag is read directly and only echoed into the answer. The system end keeps it through
-  // its own reset, so it holds still with the payload.
+  // The tag is read directly into the answer. The system end keeps it through its own reset
+  // for as long as the transfer is held, so it holds still with the payload.
   always_ff @(posedge clk) begin
     payload_q <= '{
         write: sys_conv_write,
@@ -345,12 +345,13 @@ module elb_reg_bridge
       .q     (bridge_q)
   );
 
-  // Once after our own reset the answer is loaded in the link handshake, when the system
-  // end reads none, so that it is known from power-up on. Its error is set: a transfer that
-  // the system end held through resets of both ends and that carries this tag is answered
-  // with pslverr, like any access that meets a converter reset.
-  assign answer_load = respond || (bridge_q.link == LINK_RESET && bridge_d.link == LINK_ACK);
-  assign answer_d    = respond ? '{tag: sys_conv_tag, error: respond_error} : LINK_ANSWER;
+  // Once after our own reset, in the link handshake when the system end reads no answer, we
+  // answer the system end's last transfer with an error and no data. A transfer that it held
+  // through resets of both ends then completes with pslverr instead of being sent again, and
+  // the answer is known from power-up on.
+  assign link_load   = bridge_q.link == LINK_RESET && bridge_d.link == LINK_ACK;
+  assign answer_load = respond || link_load;
+  assign answer_d    = '{tag: sys_conv_tag, error: link_load || respond_error};
 
   elb_tmr_reg #(
       .WIDTH($bits(answer_t))
@@ -362,12 +363,12 @@ module elb_reg_bridge
       .q     (answer_q)
   );
 
-  // Read data is only looked at while the acknowledge is high. It keeps no reset, so an
-  // acknowledge that the system side sees after a converter reset still carries the value
-  // that was read, not a cleared one.
+  // Read data is only looked at with the answer. It keeps no reset, so an acknowledge that
+  // the system side sees after a converter reset still carries the value that was read, not
+  // a cleared one.
   always_ff @(posedge clk) begin
-    if (respond) begin
-      response_data_q <= read_data;
+    if (answer_load) begin
+      response_data_q <= respond ? read_data : '0;
     end
   end
 
