@@ -228,9 +228,9 @@ answer holds the tag of the last access that the converter end performed, and
 a new access takes the other tag, so the converter end always performs it
 (``a_request_new_tag`` in the control checker). The system end keeps the
 transfer it sent, a held flag and the tag, in ``u_transfer``. This register
-has no reset, and its flag clears on any edge outside an access phase and on
-``pready``, so a system reset leaves the flag set for as long as the master
-keeps the access phase. After the relink the system end compares the tag of a
+has no reset and clears on any edge outside an access phase and on
+``pready``, so a system reset leaves it set for as long as the master keeps
+the access phase. After the relink the system end compares the tag of a
 held transfer with the answer. If they match, the converter end performed the
 transfer before or during the reset, and the system end completes it from the
 answer (error and read data) without sending it again. Otherwise it sends the
@@ -255,16 +255,20 @@ For example, take a ``FRAME_CFG`` write while the answer holds tag 0:
    once.
 
 After its own reset the converter end loads the answer once, on its step
-from ``LINK_RESET`` to ``LINK_ACK``, with tag 0 and the error set. The system
-end reads no answer at that point, because it is waiting in the link
-handshake itself. The load makes the answer known from power-up on, which the
-tag rule needs for the first access. It also settles a transfer that the
-system end held through resets of both ends without seeing ``down``. Without
-the load, a transfer that the converter end performed before its reset would
-complete normally from the old answer, although the reset has undone it.
-With the load, a held transfer with tag 0 completes with ``pslverr``, like
-any access that meets a converter reset, and one with tag 1 is sent and
-performed after the converter reset.
+from ``LINK_RESET`` to ``LINK_ACK``, with the tag of the system end's sent
+transfer, the error set and the read data zero. The system end reads no answer
+at that point, because it is waiting in the link handshake itself. The load
+settles a transfer that the system end held through resets of both ends,
+whether or not it saw ``down``: its tag is now in the answer, so it completes
+with ``pslverr``, like any access that meets a converter reset, and it is not
+sent to the converter end that has just left reset. Without the load, a
+transfer performed before the converter reset would complete normally,
+although the reset has undone it, and one not yet performed would be
+performed. The load also makes the answer known from power-up on, which the
+tag rule needs for the first access, because the sent transfer clears on the
+first edge outside an access phase. When no transfer is held, the tag that the
+load takes may be changing, and any value will do, because the next new access
+takes the other tag anyway.
 
 The store (``elb_tmr_store``) has one write port behind a fixed-priority
 arbiter whose requesters are an array in priority order: the scrubber's

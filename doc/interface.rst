@@ -1013,8 +1013,7 @@ The access returns ``pslverr`` with no change anywhere in these cases:
 * a converter-side access during which the converter domain enters reset,
   when the converter side had not yet answered. If it had answered, the access
   may complete either way, and a write that landed is then undone by the
-  reset. An access held through overlapping resets of both domains follows
-  `Resets`_ instead
+  reset
 
 Note that a ``FRAME_CFG`` write restarts frame alignment as described under
 `Framing`_, even when it writes the value already there.
@@ -1175,14 +1174,11 @@ abandons during the reset (``psel`` dropped before ``pready``) may or may not
 have been performed, and the next converter-side transfer is performed
 normally.
 
-When both domains are reset while an access is held, the outcome depends on
-what the system side sees once out of its own reset. If it sees the converter
-side down before the bridge has linked up again, the access returns
-``pslverr``. If it does not, because the converter side had already left its
-reset and answered the link request, the access either completes with
-``pslverr`` or is performed once after the converter reset. A write that had
-landed before the converter reset is undone by that reset, as for any
-converter reset.
+When both domains are reset while an access is held, the access returns
+``pslverr`` once the bridge has linked up again, whether or not the system
+side saw the converter side go down, and it is not performed after the
+converter reset. A write that had landed before the converter reset is undone
+by that reset, as for any converter reset.
 
 A reset of one copy of the reset synchronizers is covered under
 `Protected state`_.
@@ -1255,19 +1251,21 @@ outvote. The FIFO entry tags, the bridge answer and the bridge sent transfer
 have no reset and are not affected. A few single-copy registers take the reset
 of copy 0: the ``status`` output register and the system end's read data
 register. An upset in that synchronizer can clear ``status`` for one
-``sys_clk`` cycle, and it recovers on the next.
+``sys_clk`` cycle, and it recovers on the next. A converter-side read that
+completes within about three ``sys_clk`` cycles of such an upset can return 0
+with an OKAY response.
 
 The bridge answer and the sent transfer keep no reset because each must
 outlive a reset of its own domain. The system side can still be reading the
 answer under an acknowledge that it saw before a converter reset, and the sent
 transfer records whether an APB access that the master holds through a system
 reset has already been sent to the converter side. Neither relies on its value
-at power-up. The converter side loads the answer (tag 0, error set) in the
-link handshake after its own reset, before the system side can read it. The
-held flag of the sent transfer is cleared on every ``sys_clk`` edge outside an
-access phase (``apb_psel`` and ``apb_penable`` not both high) and on every
-edge with ``apb_pready`` high, and its tag is written whenever a transfer is
-sent, before anything uses it.
+at power-up. The sent transfer, flag and tag, is cleared on every ``sys_clk``
+edge outside an access phase (``apb_psel`` and ``apb_penable`` not both high)
+and on every edge with ``apb_pready`` high, and its tag is written whenever a
+transfer is sent. The converter side loads the answer in the link handshake
+after its own reset, before the system side can read it, with the tag of the
+sent transfer, the error set and the read data zero.
 
 Estimator
 ---------

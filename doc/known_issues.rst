@@ -184,10 +184,16 @@ Accepted weaknesses
      - these are data registers with one copy, like the sample datapath, as
        the specification states.
    * - an upset in the reset synchronizer of copy 0 can clear the ``status``
-       output register and the system end's read data register for one cycle
+       output register for one cycle, and a converter-side read that
+       completes within about three ``sys_clk`` cycles of the upset can
+       return 0 with an OKAY response
      - these single-copy registers take the reset of copy 0. ``status``
-       recovers on the next ``sys_clk`` edge, and the read data register is
-       only read while an answer is pending.
+       recovers on the next ``sys_clk`` edge. The system end's read data
+       register holds the answer of a converter-side read from the edge that
+       takes it until ``apb_pready``, and a clear in that window is what the
+       read returns. Shown in simulation by a forced ``sync_q`` of copy 0
+       around the edge that takes the answer; clearing that register from the
+       voted reset instead of copy 0's would remove it, and is not done.
    * - an upset in a datapath flop corrupts the samples that pass through it
      - the datapath is not triplicated, as the requirements accept
    * - a converter-side access during which the converter domain alone
