@@ -47,8 +47,8 @@ module elb_reg_bridge_chk
       sys_conv_tag
   ));
 
-  // Request payload stable while the request is seen. The tag is left out: a system reset
-  // clears it while a request from before the reset may still be seen here.
+  // Request payload stable while the request is seen. The tag is left out: the system end
+  // clears it when its transfer ends, while the dropped request may still be seen here.
   a_payload_stable :
   assert property (@(posedge clk) disable iff (!run) request_seen ##1 request_seen |-> $stable(
       {sys_conv_write, sys_conv_addr, sys_conv_wdata, sys_conv_strobe}
