@@ -16,6 +16,7 @@ rtl/checkers/elb_fifo_block_chk.sv
 rtl/checkers/elb_scrub_order_chk.sv
 rtl/checkers/elb_mailbox_chk.sv
 rtl/checkers/elb_bridge_answer_chk.sv
+rtl/checkers/elb_transfer_once_chk.sv
 rtl/checkers/elb_frame_status_chk.sv
 rtl/checkers/elb_step_drop_chk.sv
 rtl/checkers/elb_cover_chk.sv

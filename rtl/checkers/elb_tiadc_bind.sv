@@ -18,3 +18,27 @@ bind elb_tiadc elb_datapath_chk #(
     .out_flags        (corr_align_flags),
     .out_coef         (corr_fifo_coef)
 );
+
+bind elb_tiadc elb_transfer_once_chk u_transfer_once_chk (
+    .adc_clk                       (adc_clk),
+    .sys_clk                       (sys_clk),
+    .adc_rst_n                     (adc_rst_n),
+    .sys_rst_n                     (sys_rst_n),
+    .adc_rst_n_sync                (adc_rst_n_sync),
+    .sys_rst_n_sync                (sys_rst_n_sync),
+    .apb_psel                      (apb_psel),
+    .apb_penable                   (apb_penable),
+    .regs_payload_load             (u_apb_regs.payload_load),
+    .regs_response_load            (u_apb_regs.response_load),
+    .regs_access_idle              (u_apb_regs.bridge_q.access == u_apb_regs.ACCESS_IDLE),
+    .sys_conv_tag                  (sys_conv_tag),
+    .conv_sys_ack_tag              (conv_sys_ack_tag),
+    .conv_sys_error                (conv_sys_error),
+    .bridge_respond                (u_reg_bridge.respond),
+    .bridge_answer_load            (u_reg_bridge.u_answer.enable),
+    .bridge_store_valid            (bridge_store_valid),
+    .store_bridge_grant            (store_requester_grant[REQ_BRIDGE]),
+    .bridge_ingress_clear_valid    (bridge_ingress_clear_valid),
+    .bridge_scrub_clear_corrections(bridge_scrub_clear_corrections),
+    .bridge_scrub_clear_recoveries (bridge_scrub_clear_recoveries)
+);
