@@ -5,15 +5,16 @@ ratio
 
 [options]
 prove: mode bmc
-prove: depth 30
+prove: depth 41
 cover: mode cover
-cover: depth 30
+cover: depth 41
 ratio: mode bmc
 ratio: depth 20
 ratio: multiclock on
 
 [engines]
-prove: smtbmc yices
+# The one-clock run at its full depth takes about a minute on abc and several on yices
+prove: abc bmc3
 cover: smtbmc yices
 ratio: smtbmc yices
 

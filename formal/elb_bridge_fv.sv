@@ -4,7 +4,8 @@
 // first clock edge. Either side can be reset again at any step after that. With TWO_CLOCKS
 // set, each clock toggles on the steps on which its tick is set, and without it both sides
 // run on one clock. We count the accesses and mailbox copies on each side and compare the
-// counts where the two ends hand over, until the first reset in mid-traffic.
+// counts where the two ends hand over, until the first reset in mid-traffic. In the one-clock
+// run every APB transfer is also followed through resets of either side.
 module elb_bridge_fv
   import elb_pkg::*;
 #(
@@ -362,6 +363,147 @@ module elb_bridge_fv
         assert ((carried_q & ~u_sys.mailbox_event) == '0);
         if (!sys_reset_seen_q) assert (u_sys.mailbox_event == carried_q);
       end
+    end
+  end
+
+  // Every transfer is performed at most once between converter resets and answered from its
+  // own performance. A transfer runs from the first cycle of its access phase to pready, and
+  // our requester holds it through resets of either side. A converter reset undoes a write
+  // that landed, so the transfer may then be performed again or answered with pslverr.
+  if (!TWO_CLOCKS) begin : gen_transfer
+    typedef struct packed {
+      logic                  performed_any;
+      logic                  performed_live;
+      logic                  effect;
+      logic                  last_error;
+      logic [APB_DATA_W-1:0] last_rdata;
+      logic                  sent;
+      logic                  sent_live;
+      logic                  resent;
+      logic                  early;
+      logic                  sys_reset_seen;
+      logic                  conv_reset_seen;
+    } window_t;
+
+    window_t window_q = '0;
+    window_t window;
+    window_t window_d;
+    logic    transfer_start;
+    logic    transfer_done;
+    logic    transfer_bridged;
+    logic    early_answer;
+    logic    conv_effect;
+    logic    answer_reloaded_q = 1'b1;
+
+    assign transfer_start   = apb_psel && apb_penable && !apb_held_q;
+    assign transfer_done    = apb_psel && apb_penable && apb_pready;
+    assign transfer_bridged = u_sys.bridge_start;
+
+    // A new transfer starts with an empty window
+    assign window = transfer_start ? '0 : window_q;
+
+    // A write that changes converter state
+    assign conv_effect = conv_respond
+        && (bridge_store_valid
+            || (bridge_ingress_clear_valid && bridge_ingress_clear_mask != '0)
+            || bridge_scrub_clear_corrections
+            || bridge_scrub_clear_recoveries);
+
+    // An answer taken with no send since our last reset
+    assign early_answer = sys_answer && !window.sent_live;
+
+    // Transfer ledger
+    always_comb begin
+      window_d = window;
+
+      if (conv_respond) begin
+        window_d.performed_any  = 1'b1;
+        window_d.performed_live = 1'b1;
+        window_d.last_error     = u_conv.respond_error;
+        window_d.last_rdata     = u_conv.read_data;
+      end
+      if (conv_effect) window_d.effect = 1'b1;
+      if (conv_reset) begin
+        window_d.performed_live  = 1'b0;
+        window_d.conv_reset_seen = 1'b1;
+      end
+
+      if (sys_issue) begin
+        window_d.sent      = 1'b1;
+        window_d.sent_live = 1'b1;
+        if (window.sent && window.sys_reset_seen) window_d.resent = 1'b1;
+      end
+      if (sys_reset) begin
+        window_d.sent_live      = 1'b0;
+        window_d.sys_reset_seen = 1'b1;
+      end
+      if (early_answer) window_d.early = 1'b1;
+    end
+
+    always_ff @(posedge clk) window_q <= window_d;
+
+    // The converter end reloads its answer in the link handshake after every reset of its own,
+    // the first one included
+    always_ff @(posedge clk) begin
+      if (conv_reset) begin
+        answer_reloaded_q <= 1'b1;
+      end else if (conv_respond) begin
+        answer_reloaded_q <= 1'b0;
+      end
+    end
+
+    // Performed only inside a transfer, on its own payload, and at most once between
+    // converter resets
+    always_ff @(posedge clk) begin
+      if (conv_respond) begin
+        assert (apb_held_q);
+        assert (u_conv.payload_q == {apb_pwrite, apb_paddr[APB_ADDR_W-1:2], apb_pwdata, apb_pstrb});
+        assert (!window.performed_live);
+      end
+      if (sys_issue) assert (!window.performed_live);
+    end
+
+    // A transfer answered without pslverr was performed, and its answer is that of its last
+    // performance. One answered with pslverr left no change since the last converter reset.
+    always_ff @(posedge clk) begin
+      if (transfer_done && transfer_bridged) begin
+        if (!apb_pslverr) begin
+          assert (window.performed_any);
+          assert (!window.last_error);
+          if (!apb_pwrite) assert (apb_prdata == window.last_rdata);
+        end else begin
+          assert (!window.performed_live || window.last_error);
+        end
+      end
+    end
+
+    // An answer taken without sending the transfer again is that of its last performance, or
+    // after a converter reset the error loaded in the link handshake. That reset may have come
+    // before the transfer started, since the system end sees it only through its synchronizer.
+    // For the same reason the answer of a performance that the reset has just undone may still
+    // be taken, as when the acknowledge is seen before the reset.
+    always_ff @(posedge clk) begin
+      if (early_answer) begin
+        assert (window.sys_reset_seen);
+        assert ((window.performed_any
+                 && conv_sys_error == window.last_error
+                 && conv_sys_rdata == window.last_rdata)
+                || (answer_reloaded_q && conv_sys_error));
+      end
+    end
+
+    // Transfers held through a system reset: a write and a read answered from their earlier
+    // performance, a write sent again because it was not performed, one answered with the
+    // error of the link handshake, and one performed again after a converter reset
+    always_ff @(posedge clk) begin
+      cover (transfer_done && !apb_pslverr && window.early && window.effect
+             && !window.conv_reset_seen);
+      cover (transfer_done && !apb_pslverr && !apb_pwrite && window.early
+             && !window.conv_reset_seen);
+      cover (transfer_done && !apb_pslverr && window.resent && window.effect
+             && !window.conv_reset_seen);
+      cover (early_answer && !window.performed_any);
+      cover (conv_respond && window.performed_any);
     end
   end
 
