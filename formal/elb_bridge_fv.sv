@@ -452,15 +452,15 @@ module elb_bridge_fv
       end
     end
 
-    // Performed only inside a transfer, on its own payload, and at most once between
-    // converter resets
+    // Performed only inside a transfer, on its own payload, and at most once, converter resets
+    // included: a transfer held through one is answered with the error of the link handshake
     always_ff @(posedge clk) begin
       if (conv_respond) begin
         assert (apb_held_q);
         assert (u_conv.payload_q == {apb_pwrite, apb_paddr[APB_ADDR_W-1:2], apb_pwdata, apb_pstrb});
-        assert (!window.performed_live);
+        assert (!window.performed_any);
       end
-      if (sys_issue) assert (!window.performed_live);
+      if (sys_issue) assert (!window.performed_any);
     end
 
     // A transfer answered without pslverr was performed, and its answer is that of its last
@@ -493,8 +493,8 @@ module elb_bridge_fv
     end
 
     // Transfers held through a system reset: a write and a read answered from their earlier
-    // performance, a write sent again because it was not performed, one answered with the
-    // error of the link handshake, and one performed again after a converter reset
+    // performance, a write sent again because it was not performed, and one answered with the
+    // error of the link handshake
     always_ff @(posedge clk) begin
       cover (transfer_done && !apb_pslverr && window.early && window.effect
              && !window.conv_reset_seen);
@@ -503,7 +503,6 @@ module elb_bridge_fv
       cover (transfer_done && !apb_pslverr && window.resent && window.effect
              && !window.conv_reset_seen);
       cover (early_answer && !window.performed_any);
-      cover (conv_respond && window.performed_any);
     end
   end
 

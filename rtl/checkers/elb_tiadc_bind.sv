@@ -23,7 +23,6 @@ bind elb_tiadc elb_transfer_once_chk u_transfer_once_chk (
     .adc_clk                       (adc_clk),
     .sys_clk                       (sys_clk),
     .adc_rst_n                     (adc_rst_n),
-    .sys_rst_n                     (sys_rst_n),
     .adc_rst_n_sync                (adc_rst_n_sync),
     .sys_rst_n_sync                (sys_rst_n_sync),
     .apb_psel                      (apb_psel),

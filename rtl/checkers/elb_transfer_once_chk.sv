@@ -12,7 +12,6 @@ module elb_transfer_once_chk
     input logic       adc_clk,
     input logic       sys_clk,
     input logic       adc_rst_n,
-    input logic       sys_rst_n,
     input logic [2:0] adc_rst_n_sync,
     input logic [2:0] sys_rst_n_sync,
     input logic       apb_psel,
@@ -38,20 +37,20 @@ module elb_transfer_once_chk
 
   logic      adc_run;
   logic      sys_run;
-  logic      power_run;
   logic      setup_phase;
   logic      perform;
   logic      answer_taken;
-  transfer_t transfer_q;
-  transfer_t sent_q;
-  transfer_t performed_q;
-  logic      performed_valid_q;
-  logic      answer_performed_q;
+  // The numbers start from power-up and no reset clears them, so a performance is remembered
+  // through resets of either end or both
+  transfer_t transfer_q = '0;
+  transfer_t sent_q = '0;
+  transfer_t performed_q = '0;
+  logic      performed_valid_q = 1'b0;
+  logic      answer_performed_q = 1'b0;
   logic      adc_reset_seen_q;
 
   assign adc_run = reset_vote(adc_rst_n_sync);
   assign sys_run = reset_vote(sys_rst_n_sync);
-  assign power_run = adc_rst_n || sys_rst_n;
 
   assign setup_phase = apb_psel && !apb_penable;
 
@@ -63,22 +62,10 @@ module elb_transfer_once_chk
   // Answer taken after the relink without sending the transfer again
   assign answer_taken = regs_response_load && regs_access_idle;
 
-  // The numbers keep through a system reset alone, like the APB transfer they count. They clear
-  // only while both reset pins are low, which forgets every performance as well.
-  always_ff @(posedge sys_clk or negedge power_run) begin
-    if (!power_run) begin
-      transfer_q <= '0;
-    end else if (setup_phase) begin
-      transfer_q <= transfer_q + TRANSFER_W'(1);
-    end
-  end
-
-  always_ff @(posedge sys_clk or negedge power_run) begin
-    if (!power_run) begin
-      sent_q <= '0;
-    end else if (regs_payload_load) begin
-      sent_q <= transfer_q;
-    end
+  // Transfer numbers
+  always_ff @(posedge sys_clk) begin
+    if (setup_phase) transfer_q <= transfer_q + TRANSFER_W'(1);
+    if (regs_payload_load) sent_q <= transfer_q;
   end
 
   // Converter reset since the setup phase of the transfer on the bus. It is set asynchronously,
@@ -91,35 +78,18 @@ module elb_transfer_once_chk
     end
   end
 
-  // Last performance, and whether the converter end was reset since
-  always_ff @(posedge adc_clk or negedge power_run) begin
-    if (!power_run) begin
-      performed_q <= '0;
-    end else if (perform) begin
-      performed_q <= sent_q;
-    end
-  end
-
-  always_ff @(posedge adc_clk or negedge adc_run) begin
-    if (!adc_run) begin
-      performed_valid_q <= 1'b0;
-    end else if (perform) begin
+  // Last performance, and whether the answer was last loaded by one or by the link handshake
+  // after a converter reset
+  always_ff @(posedge adc_clk) begin
+    if (perform) begin
+      performed_q       <= sent_q;
       performed_valid_q <= 1'b1;
     end
+    if (bridge_answer_load) answer_performed_q <= perform;
   end
 
-  // Answer last loaded by a performance, or by the link handshake after a converter reset. The
-  // answer itself keeps no reset, so the flag clears only with the numbers.
-  always_ff @(posedge adc_clk or negedge power_run) begin
-    if (!power_run) begin
-      answer_performed_q <= 1'b0;
-    end else if (bridge_answer_load) begin
-      answer_performed_q <= perform;
-    end
-  end
-
-  // A transfer is performed at most once between converter resets, whatever the system end
-  // went through
+  // A transfer is performed at most once, whatever either end went through. One held through a
+  // converter reset is answered with the error of the link handshake, not performed again.
   a_performed_once :
   assert property (@(posedge adc_clk) disable iff (!adc_run)
     perform |-> !performed_valid_q || performed_q != sent_q);
