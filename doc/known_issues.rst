@@ -94,7 +94,7 @@ Checks not run
      - Reason
    * - FIFO and bridge proofs are bounded
      - the FIFO proof holds for 28 cycles from reset and the bridge proof
-       for 30, with both sides on one clock. With two free clocks the FIFO
+       for 41, with both sides on one clock. With two free clocks the FIFO
        proof holds for 36 solver steps (one whole block) and the bridge proof
        for 20 (its link handshake), because each clock edge takes two steps.
        A block released at the fill level before its last beat is written is
@@ -102,7 +102,8 @@ Checks not run
        read side. Resets in mid-traffic are part of the one-clock bridge proof
        only. That proof also passes with the system end's wait for a low
        mailbox request before it leaves its link request taken out, so the
-       short system reset that needs this wait is not reached at depth 30.
+       short system reset that needs this wait is not reached at depth 41
+       (checked at depth 30 only).
    * - sign-off DRC and LVS of the layout
      - not run to the end. ``make drc`` runs the kit's KLayout deck on a
        routed layout, without the density rules because the flow adds no
@@ -196,9 +197,8 @@ Accepted weaknesses
        voted reset instead of copy 0's would remove it, and is not done.
    * - an upset in a datapath flop corrupts the samples that pass through it
      - the datapath is not triplicated, as the requirements accept
-   * - a converter-side access during which the converter domain alone
-       enters reset may complete normally if the converter side had already
-       answered
+   * - a converter-side access during which the converter domain enters
+       reset may complete normally if the converter side had already answered
      - the answer crosses a synchronizer, so the system side cannot tell. The
        value read is the one from before the reset, and a write that landed
        is undone by the reset.

@@ -214,6 +214,21 @@ example ``lms_clip_lane15 gos 643 sim`` (the halves are ``sim`` and
        checker (``a_answer_still``) fires here if the answer moves under the
        acknowledge
    * - 
+     - ``reset_sys_write_held``
+     - converter-side writes held by the master through a system reset of 0
+       to 3 cycles that falls after the converter side has performed them
+       and before ``pready``: a ``FRAME_CFG`` write lands once and restarts
+       alignment once, a clear of ``OVR_CAPTURE`` leaves a bit flagged after
+       it set, a clear of ``SCRUB_COUNT`` leaves the corrections counted
+       after it, and an ``OFFSET`` write lands once. Every access completes
+       without ``pslverr``
+   * - 
+     - ``reset_both_write_held``
+     - converter-side writes held through a system reset during which
+       ``adc_rst_n`` pulses, ending before or after ``sys_rst_n`` rises: the
+       access completes with ``pslverr``, the word reads its reset value, and
+       the next write lands
+   * - 
      - ``reset_adc_first_okay``, ``reset_adc_first_okay_long``
      - a converter register read started one cycle later after each new
        converter reset, short and long: it returns PSLVERR until the
@@ -633,9 +648,22 @@ target, a missing status file included.
        raises every event owed when it was loaded (the events of a copy taken
        as the baseline are owed again). Either side may be reset again at any
        step, and access and copy counts are compared until the first such
-       reset. The cover run shows an answered access and an alarm raised by a
-       copy
-     - bounded, 30 cycles, both sides on one clock
+       reset. Each APB transfer is also followed through resets of either
+       side: the converter end performs only a transfer in its access phase,
+       on that transfer's payload, and at most once, and the system end sends
+       it again only if it was not performed. A transfer completed without
+       ``pslverr`` was performed and returns the data of its last
+       performance, one completed with ``pslverr`` left no change since the
+       last converter reset, and one completed from the converter end's
+       answer without a second send came through a system reset and carries
+       the error and data of its performance or, after a converter reset,
+       the error of the link handshake. The cover run shows an answered
+       access, an alarm raised by a copy, a write and a read held through a
+       system reset and completed from their earlier performance, a write
+       sent again after a system reset because it was not performed, and a
+       transfer held through resets of both sides completed with the
+       handshake's error
+     - bounded, 41 cycles, both sides on one clock
    * - ``bridge_ratio``
      - as ``bridge``
      - the same assertions with two free clocks, through the link handshake
@@ -716,7 +744,10 @@ the unit, so that the tests check it in the simulator:
        ``a_request_new_tag`` and ``a_payload_stable`` in
        ``elb_control_chk``; ``a_ack_held``, ``a_ack_echoes_tag``,
        ``a_mailbox_request_held``, ``a_mailbox_copy_stable`` and
-       ``a_payload_register`` in ``elb_reg_bridge_chk``
+       ``a_payload_register`` in ``elb_reg_bridge_chk``;
+       ``a_performed_once`` and ``a_answer_own_transfer`` in
+       ``elb_transfer_once_chk``, bound at the top, which numbers the APB
+       transfers and follows them through resets of either domain
 
 ``elb_frame_status_chk`` also checks the aligner's state against its
 agreement count as ``FRAME_STATUS`` shows it, from the first edge after
