@@ -1114,6 +1114,701 @@ task automatic reset_adc_during_ack(elb_env env);
   stream_tb_finish(env);
 endtask
 
+// Store writes at the probe from every source, with the edge each landed on
+class reset_tb_write_log;
+  virtual elb_adc_if adc_vif;
+  virtual elb_probe_if probe_vif;
+  longint unsigned edge_number[$];
+  int unsigned index[$];
+  bit [31:0] data[$];
+  int unsigned source[$];
+
+  function new(virtual elb_adc_if adc_vif, virtual elb_probe_if probe_vif);
+    this.adc_vif = adc_vif;
+    this.probe_vif = probe_vif;
+  endfunction
+
+  task run();
+    forever begin
+      @(probe_vif.mon_cb);
+      if (adc_vif.mon_cb.rst_n === 1'b1 && probe_vif.mon_cb.store_write_valid === 1'b1) begin
+        edge_number.push_back(probe_vif.mon_cb.edge_count);
+        index.push_back(int'(probe_vif.mon_cb.store_write_index));
+        data.push_back(32'(probe_vif.mon_cb.store_write_data));
+        source.push_back(int'(probe_vif.mon_cb.store_write_source));
+      end
+    end
+  endtask
+
+  // Writes from one source on edges first..last, of one word, or of any word when word is negative
+  function int unsigned count(int word, int unsigned from_source, longint unsigned first,
+                              longint unsigned last);
+    int unsigned found;
+    found = 0;
+    foreach (edge_number[i])
+      if ((word < 0 || index[i] == word) && source[i] == from_source && edge_number[i] >= first &&
+          edge_number[i] <= last)
+        found++;
+    return found;
+  endfunction
+
+  // The first write of a word from one source on or after an edge, as its place in the log, or -1
+  function int first_write(int unsigned word, int unsigned from_source, longint unsigned from_edge);
+    foreach (edge_number[i])
+      if (index[i] == word && source[i] == from_source && edge_number[i] >= from_edge) return i;
+    return -1;
+  endfunction
+endclass
+
+typedef enum int {
+  HELD_FRAME_CFG,
+  HELD_OVR_CAPTURE,
+  HELD_SCRUB_COUNT,
+  HELD_OFFSET
+} reset_tb_held_kind_e;
+
+// One write held through a system reset, and where the reset fell
+class reset_tb_held;
+  reset_tb_held_kind_e kind;
+  elb_apb_access_t item;
+
+  // The reset is placed after the bridge landing of `word` at the probe or, for a register outside
+  // the store (word negative), after converter edge anchor_edge
+  int word;
+  longint unsigned anchor_edge;
+  int unsigned cycle;
+  int unsigned low_edges;
+
+  // First converter edge after the pready that an undisturbed write of the same phase gets
+  longint unsigned fence_edge;
+
+  longint unsigned anchored_edge;
+  realtime anchor_time;
+  int unsigned used_cycle;
+  bit fell;
+  realtime fall_time;
+  realtime release_time;
+  longint unsigned release_edge;
+  int unsigned upsets;
+
+  function new(reset_tb_held_kind_e kind, bit [APB_ADDR_W-1:0] addr, bit [31:0] data);
+    this.kind = kind;
+    item = '{default: 0};
+    item.write = 1'b1;
+    item.addr = addr;
+    item.wdata = data;
+    item.strb = 4'hF;
+    word = -1;
+    anchor_edge = 0;
+    cycle = 0;
+    low_edges = 0;
+    fence_edge = 0;
+    anchored_edge = 0;
+    anchor_time = 0;
+    used_cycle = 0;
+    fell = 1'b0;
+    fall_time = 0;
+    release_time = 0;
+    release_edge = 0;
+    upsets = 0;
+  endfunction
+endclass
+
+// Rounds of converter-side writes held through a short system reset (see reset_sys_write_held)
+class reset_tb_held_test;
+  localparam realtime EDGE_MARGIN = 0.3ns;
+  localparam int unsigned KINDS = 4;
+  // Converter cycles from the release of sys_rst_n to the relink, at most
+  localparam int unsigned RELINK_EDGES = 13;
+
+  elb_env env;
+  reset_tb_write_log log;
+  realtime sys_edge;
+  realtime sys_period;
+  int sites[$];
+  int unsigned site_words[$];
+  longint unsigned scrub_read_edge;
+  int unsigned scrub_read_word;
+  bit [31:0] loop_acq;
+  bit [31:0] offsets[SUBADCS];
+  int unsigned frame_rounds;
+  int unsigned rounds[KINDS];
+  int unsigned in_window[KINDS];
+  int unsigned ready_first[KINDS];
+  int unsigned ordered[KINDS];
+  int unsigned failed[KINDS];
+
+  function new(elb_env env);
+    this.env = env;
+    log = new(env.adc_vif, env.probe_vif);
+    frame_rounds = 0;
+    foreach (offsets[k]) offsets[k] = '0;
+    foreach (rounds[k]) begin
+      rounds[k] = 0;
+      in_window[k] = 0;
+      ready_first[k] = 0;
+      ordered[k] = 0;
+      failed[k] = 0;
+    end
+  endfunction
+
+  static function string kind_name(reset_tb_held_kind_e kind);
+    case (kind)
+      HELD_FRAME_CFG: return "FRAME_CFG";
+      HELD_OVR_CAPTURE: return "OVR_CAPTURE";
+      HELD_SCRUB_COUNT: return "SCRUB_COUNT";
+      default: return "OFFSET";
+    endcase
+  endfunction
+
+  function void fail(string msg);
+    env.fail($sformatf("reset: %s", msg));
+  endfunction
+
+  // Traffic locked with L = 1, M = 4 and a pulse every 4 beats, the probe log, the system clock's
+  // edges, and the store words to upset
+  task setup();
+    int site;
+    stream_tb_setup(env, 1, 4);
+    env.sb.drops_forbidden = 1'b1;
+    stream_tb_ready(env, 100);
+    fork
+      log.run();
+    join_none
+    void'(stream_tb_start_train(env, 4));
+    stream_tb_wait_lock(env, 200);
+    stream_tb_read(env, REG_LOOP_ACQ, loop_acq);
+
+    @(posedge env.sys_vif.clk);
+    sys_edge = $realtime;
+    @(posedge env.sys_vif.clk);
+    sys_period = $realtime - sys_edge;
+
+    // Every store word but FRAME_CFG, which the aligner follows, and LOOP_ACQ, which times the
+    // rounds
+    for (int unsigned word = 0; word < STORE_WORDS; word++) begin
+      if (word == WORD_FRAME_CFG || word == WORD_LOOP_ACQ) continue;
+      site = upset_store_site(word);
+      if (site >= 0) begin
+        sites.push_back(site);
+        site_words.push_back(word);
+      end
+    end
+    if (sites.size() < 20)
+      fail($sformatf("%0d store word taps found; the taps are not bound", sites.size()));
+  endtask
+
+  // Just after converter edge call_edge - 1, which must still be ahead
+  task wait_call_edge(longint unsigned call_edge);
+    do begin
+      @(posedge env.adc_vif.clk);
+      #1;
+    end while (env.conv.next_beat() < call_edge);
+    if (env.conv.next_beat() != call_edge)
+      fail($sformatf("call on edge %0d planned, edge %0d reached; stimulus error", call_edge,
+                     env.conv.next_beat()));
+  endtask
+
+  // The next call edge on the same phase of the two clocks (5:6), 20 edges ahead or more
+  function longint unsigned same_phase(longint unsigned call_edge);
+    longint unsigned next;
+    next = call_edge;
+    while (next < env.conv.next_beat() + 20) next += 5;
+    return next;
+  endfunction
+
+  // Landing edge and fence of a write of LOOP_ACQ with its own value, called like the held write,
+  // both counted from the call edge
+  task timing(longint unsigned call_edge, output int land_delay, output int fence_delay);
+    elb_apb_access_t item;
+    bit slverr;
+    int position;
+    wait_call_edge(call_edge);
+    env.apb.write(REG_LOOP_ACQ, loop_acq, slverr);
+    item = env.apb.last();
+    if (slverr || item.timed_out) fail("LOOP_ACQ write for the timing refused");
+    position = log.first_write(WORD_LOOP_ACQ, REQ_BRIDGE, call_edge);
+    land_delay = position < 0 ? -1 : int'(log.edge_number[position] - call_edge);
+    fence_delay = int'(env.conv.first_edge_after(item.ready_time) - call_edge);
+    if (position < 0) fail("the LOOP_ACQ write for the timing never reached the store probe");
+  endtask
+
+  // Until every site in the list has its three copies equal again, counted in converter edges
+  task wait_repaired(int list[$], int unsigned limit, output int unsigned cycles);
+    bit agree;
+    cycles = 0;
+    forever begin
+      agree = 1'b1;
+      foreach (list[i]) if (!upset_word_agrees(list[i])) agree = 1'b0;
+      if (agree || cycles > limit) return;
+      @(posedge env.adc_vif.clk);
+      #1;
+      cycles++;
+    end
+  endtask
+
+  // First edge at or after `from` on which the scrubber reads the copies of a word. It visits one
+  // word per cycle in index order, so the reads follow from the one it made of scrub_read_word on
+  // scrub_read_edge.
+  function longint unsigned next_read(int unsigned word, longint unsigned from);
+    longint distance;
+    distance = longint'(scrub_read_edge) + longint'(word) - longint'(scrub_read_word) -
+        longint'(from);
+    distance = distance % longint'(STORE_WORDS);
+    if (distance < 0) distance += STORE_WORDS;
+    return from + longint'(distance);
+  endfunction
+
+  // The held write and the reset pulse. The reset falls in sys_clk cycle `cycle` after the anchor,
+  // where cycle 0 is the one that holds the anchor edge, and is low over `low_edges` rising edges
+  // of sys_clk. It is left out when pready comes first. With upsets set, one copy of every word in
+  // `sites` is upset from the fence edge on, each just ahead of the scrubber's next read of it, so
+  // that the rewrites land soon after.
+  task held_write(reset_tb_held held, bit upsets);
+    int order[$];
+    int pick;
+    longint unsigned soonest;
+    bit finished;
+    bit anchored;
+    bit [31:0] flip;
+    int unsigned copy;
+    realtime edge_before;
+    realtime low_time;
+    realtime high_time;
+    realtime fall;
+    realtime rise;
+    longint unsigned cycles_at_fall;
+    int unsigned counted_edges;
+
+    finished = 1'b0;
+    anchored = 1'b0;
+    for (int i = 0; i < sites.size(); i++) order.push_back(i);
+    fork
+      begin
+        env.apb.access(held.item, 0, 1'b1);
+        finished = 1'b1;
+      end
+
+      begin
+        // Anchor
+        while (!anchored && !finished) begin
+          @(env.probe_vif.mon_cb);
+          if (held.word >= 0)
+            anchored = env.probe_vif.mon_cb.store_write_valid === 1'b1 &&
+                env.probe_vif.mon_cb.store_write_source == REQ_BRIDGE &&
+                env.probe_vif.mon_cb.store_write_index == held.word;
+          else anchored = env.probe_vif.mon_cb.edge_count >= held.anchor_edge;
+        end
+        if (anchored) begin
+          held.anchored_edge = env.probe_vif.mon_cb.edge_count;
+          held.anchor_time = $realtime;
+
+          // The models learn of a landed write at once, before its first beat reaches them
+          if (held.kind == HELD_FRAME_CFG)
+            env.frame_model.cfg_write(held.item.wdata, held.anchored_edge, held.anchored_edge);
+          if (held.kind == HELD_OFFSET)
+            env.sb.expect_coef_write(held.word, held.item.wdata, held.anchor_time - 1ns,
+                                     held.anchor_time + 1ns);
+
+          // Pulse between sys_clk edges, clear of them by EDGE_MARGIN; a cycle too short after
+          // the anchor moves the fall to the next one
+          edge_before = sys_edge + $floor((held.anchor_time - sys_edge) / sys_period) * sys_period;
+          held.used_cycle = held.cycle;
+          forever begin
+            low_time = edge_before + held.used_cycle * sys_period;
+            if (low_time < held.anchor_time) low_time = held.anchor_time;
+            low_time += EDGE_MARGIN;
+            high_time = edge_before + (held.used_cycle + 1) * sys_period - EDGE_MARGIN;
+            if (high_time - low_time >= 1ns) break;
+            held.used_cycle++;
+          end
+          if (held.low_edges == 0) begin
+            fall = low_time + $urandom_range(1000) * 1.0e-3 * (high_time - low_time) / 2;
+            rise = fall + EDGE_MARGIN +
+                $urandom_range(1000) * 1.0e-3 * (high_time - fall - EDGE_MARGIN);
+          end else begin
+            fall = low_time + $urandom_range(1000) * 1.0e-3 * (high_time - low_time);
+            rise = edge_before + (held.used_cycle + held.low_edges) * sys_period + EDGE_MARGIN +
+                $urandom_range(1000) * 1.0e-3 * (sys_period - 2 * EDGE_MARGIN);
+          end
+
+          #(fall - $realtime);
+          if (!finished) begin
+            cycles_at_fall = env.apb.cycle_count;
+            env.set_sys_reset(1'b1);
+            held.fell = 1'b1;
+            held.fall_time = $realtime;
+            #(rise - $realtime);
+            counted_edges = int'(env.apb.cycle_count - cycles_at_fall);
+            env.set_sys_reset(1'b0);
+            held.release_time = $realtime;
+            held.release_edge = env.conv.next_beat();
+            if (counted_edges != held.low_edges)
+              fail($sformatf("sys_rst_n low over %0d sys_clk edges, planned %0d; stimulus error",
+                             counted_edges, held.low_edges));
+          end
+        end
+      end
+
+      begin
+        // Upsets once the clear has certainly been performed
+        if (upsets) begin
+          while (env.conv.next_beat() <= held.fence_edge) @(posedge env.adc_vif.clk);
+          while (order.size() != 0) begin
+            // The tap flips the copy just after the next edge
+            pick = 0;
+            soonest = next_read(site_words[order[0]], env.conv.next_beat() + 2);
+            foreach (order[i]) begin
+              if (next_read(site_words[order[i]], env.conv.next_beat() + 2) < soonest) begin
+                pick = i;
+                soonest = next_read(site_words[order[i]], env.conv.next_beat() + 2);
+              end
+            end
+            copy = $urandom_range(2);
+            flip = 32'd1 << $urandom_range(upset_site_width(sites[order[pick]]) - 1);
+            word_upset(sites[order[pick]], copy == 0 ? flip : 0, copy == 1 ? flip : 0,
+                       copy == 2 ? flip : 0);
+            order.delete(pick);
+            held.upsets++;
+          end
+        end
+      end
+    join
+  endtask
+
+  // The access ended with pready after the relink and without pslverr; counts the round
+  function void check_access(reset_tb_held held, string what);
+    rounds[held.kind]++;
+    if (held.item.timed_out || held.item.aborted) begin
+      fail($sformatf("%s: the held write never completed", what));
+      return;
+    end
+    if (held.item.slverr) fail($sformatf("%s: the held write returned pslverr", what));
+    if (!held.fell) begin
+      ready_first[held.kind]++;
+      $display("reset: %s: pready came before the planned reset, %0d wait states", what,
+               held.item.wait_states);
+      return;
+    end
+    in_window[held.kind]++;
+    if (held.item.ready_time <= held.release_time)
+      fail($sformatf("%s: the held write completed at %.3f ns, before the release at %.3f ns", what,
+                     held.item.ready_time / 1ns, held.release_time / 1ns));
+    $display("reset: %s: anchor on edge %0d, sys_rst_n low from %.3f ns after it in sys_clk cycle %0d over %0d edges, released on beat %0d, pready %.3f ns after the release, %0d wait states",
+             what, held.anchored_edge, (held.fall_time - held.anchor_time) / 1ns, held.used_cycle,
+             held.low_edges, held.release_edge, (held.item.ready_time - held.release_time) / 1ns,
+             held.item.wait_states);
+  endfunction
+
+  // Bridge landings of the held write's word inside its access, each with the written value
+  function int unsigned landings(reset_tb_held held, string what);
+    longint unsigned first;
+    longint unsigned last;
+    first = env.conv.first_edge_after(held.item.start_time);
+    last  = env.conv.last_edge_before(held.item.ready_time) + 1;
+    foreach (log.edge_number[i])
+      if (log.index[i] == held.word && log.source[i] == REQ_BRIDGE && log.edge_number[i] >= first &&
+          log.edge_number[i] <= last && log.data[i] !== held.item.wdata)
+        fail($sformatf("%s: landed as 0x%08h on edge %0d", what, log.data[i], log.edge_number[i]));
+    return log.count(held.word, REQ_BRIDGE, first, last);
+  endfunction
+
+  // FRAME_CFG from L = 1, M = 4 to L = 2, M = 2 while locked, or back, with the pulse period of 4
+  // kept. We see the write land at the store's write probe, which the specification names for
+  // simulation, and place the reset after that edge. The framing model takes the write once, on
+  // that edge, so the scoreboard expects the blocks of one restart of alignment. A system reset
+  // lets the stream start again at any later frame start, so we also check that the first block
+  // after it comes no later than the first frame start of the new lock that reaches the write side
+  // once the link is surely back.
+  task frame_cfg_round(int unsigned cycle, int unsigned low_edges);
+    reset_tb_held held;
+    bit [31:0] value;
+    bit [31:0] read_value;
+    string what;
+    int unsigned locks_before;
+    int unsigned flushes_before;
+    int unsigned period;
+    int unsigned count;
+    longint unsigned lock_beat;
+    longint unsigned latest;
+    longint unsigned resume;
+
+    value = frame_rounds % 2 == 0 ? elb_frame_model::cfg_pack(2, 2) :
+        elb_frame_model::cfg_pack(1, 4);
+    frame_rounds++;
+    what = $sformatf("FRAME_CFG 0x%08h", value);
+    if (!env.frame_model.locked())
+      fail($sformatf("%s: the framing model is not locked; stimulus error", what));
+    env.wait_adc($urandom_range(7));
+    held = new(HELD_FRAME_CFG, REG_FRAME_CFG, value);
+    held.word = WORD_FRAME_CFG;
+    held.cycle = cycle;
+    held.low_edges = low_edges;
+    locks_before = env.frame_model.lock_beats.size();
+    flushes_before = env.frame_model.flush_beats.size();
+    held_write(held, 1'b0);
+    check_access(held, what);
+    env.cfg.block_len = elb_frame_model::cfg_len(value);
+    env.cfg.blocks_per_frame = elb_frame_model::cfg_blocks(value);
+    period = env.cfg.frame_period();
+
+    count = landings(held, what);
+    if (count != 1)
+      fail($sformatf("%s: landed %0d times in the store during the access", what, count));
+
+    stream_tb_wait_lock(env, 400);
+    env.wait_adc(200);
+    stream_tb_read(env, REG_FRAME_CFG, read_value);
+    if (read_value !== value) fail($sformatf("%s: FRAME_CFG reads 0x%08h", what, read_value));
+    if (env.frame_model.lock_beats.size() <= locks_before) begin
+      fail($sformatf("%s: the framing model did not lock again; stimulus error", what));
+    end else if (held.fell) begin
+      lock_beat = env.frame_model.lock_beats[locks_before];
+      latest = lock_beat;
+      while (latest + env.cfg.latency() - 1 < held.release_edge + RELINK_EDGES + 2)
+        latest += period;
+      if (env.frame_model.resume_beats.size() <= flushes_before) begin
+        fail($sformatf("%s: no block on the stream after the reset", what));
+      end else begin
+        resume = env.frame_model.resume_beats[flushes_before];
+        if (resume > latest)
+          fail($sformatf("%s: the stream resumed at beat %0d, the model locked again at beat %0d and the link was back for beat %0d",
+                         what, resume, lock_beat, latest));
+        $display("reset: %s: landed on edge %0d, lock again at beat %0d, stream resumed at beat %0d (at most %0d)",
+                 what, held.anchored_edge, lock_beat, resume, latest);
+      end
+    end
+  endtask
+
+  // A write-one-to-clear of two OVR_CAPTURE bits, with one of them captured again on the fence
+  // edge. The probe cannot show this clear, so we time it with two writes of LOOP_ACQ with its own
+  // value, one just before and one just after, called on the same phase of the two clocks. When
+  // both land the same number of edges after their call and get pready before the same edge (the
+  // fence), the held write has reached the converter side by its landing edge, before the reset
+  // falls. The converter side runs on through sys_rst_n and performs the write before the edge of
+  // its undisturbed pready, as every converter-side write lands before pready. Such a round is
+  // ordered, and the bit flagged again must read set. In any other round the clear may have been
+  // sent again after the relink and may clear the new flag legitimately, so either value passes.
+  task ovr_capture_round(int unsigned cycle, int unsigned low_edges);
+    reset_tb_held held;
+    bit [31:0] capture;
+    bit [SUBADCS-1:0] bits;
+    bit [LANES-1:0] lanes;
+    string what;
+    int unsigned again;
+    int unsigned other;
+    int land_before;
+    int fence_before;
+    int land_after;
+    int fence_after;
+    longint unsigned call_edge;
+    bit is_ordered;
+
+    again = $urandom_range(SUBADCS - 1);
+    other = (again + 1 + $urandom_range(SUBADCS - 2)) % SUBADCS;
+    bits = (SUBADCS'(1) << again) | (SUBADCS'(1) << other);
+    what = $sformatf("OVR_CAPTURE clear of 0x%01h, sub-converter %0d flagged again", bits, again);
+    reset_tb_clear_over_range(env, what);
+
+    // Both bits captured
+    lanes = (LANES'(1) << (again + SUBADCS * $urandom_range(3))) |
+        (LANES'(1) << (other + SUBADCS * $urandom_range(3)));
+    env.conv.force_over_range[env.conv.next_beat() + 2] = lanes;
+    env.wait_adc(10);
+    stream_tb_read(env, REG_OVR_CAPTURE, capture);
+    if (capture !== 32'(bits))
+      fail($sformatf("%s: OVR_CAPTURE 0x%08h before the clear; stimulus error", what, capture));
+
+    call_edge = env.conv.next_beat() + 20 + $urandom_range(4);
+    timing(call_edge, land_before, fence_before);
+    call_edge = same_phase(call_edge);
+    held = new(HELD_OVR_CAPTURE, REG_OVR_CAPTURE, 32'(bits));
+    held.anchor_edge = call_edge + land_before;
+    held.fence_edge = call_edge + fence_before;
+    held.cycle = cycle;
+    held.low_edges = low_edges;
+    env.conv.force_over_range[held.fence_edge-1] =
+        LANES'(1) << (again + SUBADCS * $urandom_range(3));
+    wait_call_edge(call_edge);
+    held_write(held, 1'b0);
+    check_access(held, what);
+    timing(same_phase(call_edge), land_after, fence_after);
+    is_ordered = land_before >= 0 && land_before == land_after && fence_before == fence_after;
+    if (held.fell && is_ordered) ordered[held.kind]++;
+
+    stream_tb_read(env, REG_OVR_CAPTURE, capture);
+    if (capture[other] !== 1'b0)
+      fail($sformatf("%s: OVR_CAPTURE 0x%08h, bit %0d not cleared", what, capture, other));
+    if (is_ordered && capture !== 32'(SUBADCS'(1) << again))
+      fail($sformatf("%s: OVR_CAPTURE 0x%08h, expected 0x%08h: the clear came again after the flag on edge %0d",
+                     what, capture, 32'(SUBADCS'(1) << again), held.fence_edge));
+    if (!is_ordered && capture !== 32'(SUBADCS'(1) << again) && capture !== 32'h0)
+      fail($sformatf("%s: OVR_CAPTURE 0x%08h", what, capture));
+    $display("reset: %s: landing %0d and fence %0d edges after the call before, %0d and %0d after, OVR_CAPTURE 0x%08h",
+             what, land_before, fence_before, land_after, fence_after, capture);
+  endtask
+
+  // A clear of SCRUB_COUNT.CORRECTIONS, which has counted one rewrite before it, with single upsets
+  // in most store words from the fence edge on. Rounds are ordered as for OVR_CAPTURE, and in an
+  // ordered round the count must equal the scrub rewrites that the probe showed from the fence edge
+  // on. The rewrite before the clear shows that the clear was performed at least once.
+  task scrub_count_round(int unsigned cycle, int unsigned low_edges);
+    reset_tb_held held;
+    bit [31:0] count;
+    bit [31:0] flip;
+    string what;
+    int site;
+    int choice;
+    int position;
+    longint unsigned upset_edge;
+    int land_before;
+    int fence_before;
+    int land_after;
+    int fence_after;
+    int unsigned cycles;
+    int unsigned rewrites;
+    longint unsigned call_edge;
+    bit slverr;
+    bit is_ordered;
+
+    what = "SCRUB_COUNT clear";
+    env.apb.write(REG_SCRUB_COUNT, 32'h0001_0001, slverr);
+    if (slverr) fail($sformatf("%s: first clear refused", what));
+
+    // One correction counted, which also shows where the scrubber is: it read the copies two edges
+    // before the rewrite landed
+    choice = $urandom_range(sites.size() - 1);
+    site = sites[choice];
+    flip = 32'd1 << $urandom_range(upset_site_width(site) - 1);
+    upset_edge = env.conv.next_beat();
+    word_upset(site, flip, 0, 0);
+    wait_repaired('{site}, 300, cycles);
+    position = log.first_write(site_words[choice], REQ_SCRUB, upset_edge);
+    if (cycles > 300 || position < 0)
+      fail($sformatf("%s: store word %0d not rewritten by the scrubber; stimulus error", what,
+                     site_words[choice]));
+    else begin
+      scrub_read_edge = log.edge_number[position] - 2;
+      scrub_read_word = site_words[choice];
+    end
+    env.wait_adc(8);
+    stream_tb_read(env, REG_SCRUB_COUNT, count);
+    if (count !== 32'h1)
+      fail($sformatf("%s: SCRUB_COUNT 0x%08h before the clear; stimulus error", what, count));
+
+    call_edge = env.conv.next_beat() + 20 + $urandom_range(4);
+    timing(call_edge, land_before, fence_before);
+    call_edge = same_phase(call_edge);
+    held = new(HELD_SCRUB_COUNT, REG_SCRUB_COUNT, 32'h1);
+    held.anchor_edge = call_edge + land_before;
+    held.fence_edge = call_edge + fence_before;
+    held.cycle = cycle;
+    held.low_edges = low_edges;
+    wait_call_edge(call_edge);
+    held_write(held, 1'b1);
+    check_access(held, what);
+    timing(same_phase(call_edge), land_after, fence_after);
+    is_ordered = land_before >= 0 && land_before == land_after && fence_before == fence_after;
+    if (held.fell && is_ordered) ordered[held.kind]++;
+
+    wait_repaired(sites, 300, cycles);
+    if (cycles > 300) fail($sformatf("%s: store words not repaired within 300 cycles", what));
+    env.wait_adc(8);
+    rewrites = log.count(-1, REQ_SCRUB, held.fence_edge, env.conv.next_beat());
+    stream_tb_read(env, REG_SCRUB_COUNT, count);
+    if (rewrites == 0) fail($sformatf("%s: no scrub rewrite after the clear; stimulus error", what));
+    if (count[31:16] !== 16'h0)
+      fail($sformatf("%s: SCRUB_COUNT 0x%08h, recoveries counted", what, count));
+    if (is_ordered && count[15:0] !== 16'(rewrites))
+      fail($sformatf("%s: SCRUB_COUNT 0x%08h, expected %0d corrections counted after the clear (%0d upsets)",
+                     what, count, rewrites, held.upsets));
+    if (!is_ordered && count[15:0] > 16'(rewrites))
+      fail($sformatf("%s: SCRUB_COUNT 0x%08h, at most %0d corrections expected", what, count,
+                     rewrites));
+    $display("reset: %s: landing %0d and fence %0d edges after the call before, %0d and %0d after, %0d rewrites, SCRUB_COUNT 0x%08h",
+             what, land_before, fence_before, land_after, fence_after, rewrites, count);
+  endtask
+
+  // An OFFSET write, which returns the offset's loop state to reset. The loop model follows the
+  // store probe and cannot tell one return from two, so the landings are counted at the probe.
+  task offset_round(int unsigned cycle, int unsigned low_edges);
+    reset_tb_held held;
+    bit [31:0] value;
+    bit [31:0] read_value;
+    string what;
+    int unsigned sub;
+    int unsigned count;
+
+    sub = $urandom_range(SUBADCS - 1);
+    do value = 32'(sign_extend($urandom_range(8191), 13)); while (value == offsets[sub]);
+    what = $sformatf("OFFSET[%0d] 0x%08h", sub, value);
+    held = new(HELD_OFFSET, REG_OFFSET0 + APB_ADDR_W'(4 * sub), value);
+    held.word = WORD_OFFSET + sub;
+    held.cycle = cycle;
+    held.low_edges = low_edges;
+    env.wait_adc($urandom_range(7));
+    held_write(held, 1'b0);
+    check_access(held, what);
+    offsets[sub] = value;
+
+    count = landings(held, what);
+    if (count != 1)
+      fail($sformatf("%s: landed %0d times in the store during the access", what, count));
+    stream_tb_read(env, held.item.addr, read_value);
+    if (read_value !== value)
+      fail($sformatf("%s: OFFSET[%0d] reads 0x%08h", what, sub, read_value));
+  endtask
+
+  function void report();
+    for (int kind = 0; kind < KINDS; kind++) begin
+      $display("reset: %s: %0d rounds, %0d with sys_rst_n between the write and pready%s, %0d with pready first, %0d failed",
+               kind_name(reset_tb_held_kind_e'(kind)), rounds[kind], in_window[kind],
+               kind == HELD_OVR_CAPTURE || kind == HELD_SCRUB_COUNT ?
+               $sformatf(" (%0d of them ordered)", ordered[kind]) : "", ready_first[kind], failed[kind]);
+      if (2 * in_window[kind] < rounds[kind])
+        fail($sformatf("%s: too few rounds with the reset before pready; stimulus error",
+                       kind_name(reset_tb_held_kind_e'(kind))));
+      if ((kind == HELD_OVR_CAPTURE || kind == HELD_SCRUB_COUNT) &&
+          2 * ordered[kind] < in_window[kind])
+        fail($sformatf("%s: too few ordered rounds; stimulus error",
+                       kind_name(reset_tb_held_kind_e'(kind))));
+    end
+  endfunction
+endclass
+
+// Converter-side writes held through a sys_rst_n pulse that falls after the converter side has
+// performed the write and before pready, low over 0 to 3 sys_clk edges, with adc_rst_n high. Kinds
+// in turn: FRAME_CFG while locked, a write-one-to-clear of OVR_CAPTURE, a clear of SCRUB_COUNT and
+// an OFFSET write, with the fall swept over the sys_clk cycles after the write. Every write must
+// take effect exactly once, and the access must complete after the relink without pslverr.
+task automatic reset_sys_write_held(elb_env env);
+  localparam int unsigned CYCLES = 4;
+  localparam int unsigned MAX_LOW_EDGES = 3;
+  localparam int unsigned ROUNDS_PER_KIND = CYCLES * (MAX_LOW_EDGES + 1);
+  reset_tb_held_test test;
+  reset_tb_held_kind_e kind;
+  int unsigned step;
+  int unsigned failures_before;
+
+  test = new(env);
+  test.setup();
+  for (int unsigned round = 0; round < reset_tb_held_test::KINDS * ROUNDS_PER_KIND; round++) begin
+    kind = reset_tb_held_kind_e'(round % reset_tb_held_test::KINDS);
+    step = round / reset_tb_held_test::KINDS;
+    failures_before = env.failures();
+    env.wait_adc(40 + $urandom_range(40));
+    case (kind)
+      HELD_FRAME_CFG: test.frame_cfg_round(step % CYCLES, step / CYCLES);
+      HELD_OVR_CAPTURE: test.ovr_capture_round(step % CYCLES, step / CYCLES);
+      HELD_SCRUB_COUNT: test.scrub_count_round(step % CYCLES, step / CYCLES);
+      default: test.offset_round(step % CYCLES, step / CYCLES);
+    endcase
+    if (env.failures() != failures_before) test.failed[kind]++;
+  end
+  test.report();
+  stream_tb_finish(env, 1'b0);
+endtask
+
 task automatic reset_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1134,6 +1829,7 @@ task automatic reset_run_test(string name, elb_env env, output bit known);
     "reset_adc_ovr_in_reset": reset_adc_ovr_in_reset(env);
     "reset_sys_alarm_ovr": reset_sys_alarm_ovr(env);
     "reset_adc_during_ack": reset_adc_during_ack(env);
+    "reset_sys_write_held": reset_sys_write_held(env);
     default: known = 1'b0;
   endcase
 endtask

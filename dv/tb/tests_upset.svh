@@ -297,6 +297,25 @@ function automatic void upset_find(upset_kind_e kind, string words[$], ref int s
   end
 endfunction
 
+// Site of store word i, or -1 where the variant has no such word
+function automatic int upset_store_site(int unsigned word);
+  int sites[$];
+  string words[$];
+  words = '{"u_store.", $sformatf("gen_word[%0d].", word)};
+  upset_find(UPSET_WORD, words, sites);
+  return sites.size() == 1 ? sites[0] : -1;
+endfunction
+
+function automatic int unsigned upset_site_width(int site);
+  return upset_widths[site];
+endfunction
+
+// The three copies of a store word's site are equal
+function automatic bit upset_word_agrees(int site);
+  return upset_word_copy_a[site] == upset_word_copy_b[site] &&
+      upset_word_copy_b[site] == upset_word_copy_c[site];
+endfunction
+
 
 // Converter and system registers that an upset must not change
 task automatic upset_snapshot(elb_env env, ref bit [31:0] values[$]);
