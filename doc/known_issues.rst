@@ -102,8 +102,7 @@ Checks not run
        read side. Resets in mid-traffic are part of the one-clock bridge proof
        only. That proof also passes with the system end's wait for a low
        mailbox request before it leaves its link request taken out, so the
-       short system reset that needs this wait is not reached at depth 41
-       (checked at depth 30 only).
+       short system reset that needs this wait is not reached at depth 41.
    * - sign-off DRC and LVS of the layout
      - not run to the end. ``make drc`` runs the kit's KLayout deck on a
        routed layout, without the density rules because the flow adds no
