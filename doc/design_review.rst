@@ -610,3 +610,63 @@ the macro sizing and the port load, and found them sound.
        exp(j 2 pi c 31 / 64) this leaves is stated.
      - ``chan_impulse`` (an impulse through every branch), and the
        scoreboard's comparison with the model in every test
+
+Register bridge review
+----------------------
+
+The change that keeps a converter-side transfer through a system reset was
+reviewed before it landed, by a reviewer who had no part in it and had the
+specification and the change. The reviewer worked the reset orders through it
+step by step (a reset before the request is seen, while the acknowledge comes
+back, an abandoned transfer, converter resets alone and overlapping, power-up
+from X, the direct read of the answer, upsets in either new register and in
+one reset synchronizer copy, back-to-back transfers and a held read) and found
+the other cases sound. BR-2 changed the design before it landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BR-1
+     - A converter-side write held by the master through a short system reset
+       that falls after the converter end has performed it is sent again
+       after the relink and performed twice: a ``FRAME_CFG`` write restarts
+       alignment twice and the stream lacks blocks, and a clear of
+       ``OVR_CAPTURE`` or ``SCRUB_COUNT`` also clears what came between the
+       two.
+     - high
+     - The system end keeps the sent transfer (held flag and tag) without
+       reset. A new access takes the tag that the converter end's answer does
+       not hold, and a held transfer whose tag the answer carries completes
+       from that answer without a second send.
+     - ``reset_sys_write_held`` (every round fails before the fix), the
+       ``bridge`` proof's transfer ledger, and ``a_performed_once`` in
+       ``elb_transfer_once_chk``
+   * - BR-2
+     - With an answer loaded as tag 0 after a converter reset, a write with
+       tag 1 held through resets of both domains, whose converter reset ends
+       while the system end is still in reset, is sent again and performed
+       after the converter reset, while one with tag 0 returns ``pslverr``.
+     - high
+     - After its own reset the converter end answers the system end's sent
+       transfer in the link handshake, with its tag, the error set and zero
+       read data, so every such transfer returns ``pslverr`` and is not
+       performed.
+     - ``reset_both_write_held``, the ``bridge`` proof (no transfer is
+       performed twice, converter resets included, and the cover of a
+       transfer completed with the handshake's error)
+   * - BR-3
+     - A one-clock upset of copy 0's reset synchronizer in the system domain
+       around the edge that takes a converter-side read's answer makes the
+       read return 0 with an OKAY response, because the single-copy read data
+       register takes copy 0's reset. This was already so before the change.
+     - medium
+     - None in this change. The specification states it, and the known
+       issues list it.
+     - no test in the suite. Shown by the review's own simulation with a
+       forced ``sync_q``
