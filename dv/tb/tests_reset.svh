@@ -1114,6 +1114,421 @@ task automatic reset_adc_during_ack(elb_env env);
   stream_tb_finish(env);
 endtask
 
+// Store word i as its copies stand after every adc_clk edge. We read the copies u_copy_a, u_copy_b
+// and u_copy_c (value_q) of u_store.gen_word[i].u_word below u_tiadc, the instances named for upset
+// injection, through the upset tap bound into each of them.
+class reset_tb_word_watch;
+  virtual elb_adc_if adc_vif;
+  int site;
+  bit [31:0] vote;
+  longint unsigned change_edge[$];
+  bit [31:0] change_value[$];
+
+  function new(virtual elb_adc_if adc_vif, int site);
+    this.adc_vif = adc_vif;
+    this.site = site;
+    vote = upset_word_vote(site);
+  endfunction
+
+  // Sampled 1 ps after the edge, so a reset pin moved clear of the edges never hides a landing
+  task run();
+    bit [31:0] value;
+    forever begin
+      @(posedge adc_vif.clk);
+      #1ps;
+      value = upset_word_vote(site);
+      if (value != vote) begin
+        vote = value;
+        change_edge.push_back(adc_vif.edge_count - 1);
+        change_value.push_back(value);
+      end
+    end
+  endtask
+
+  // First edge at or after `from` on which the word took `value`, or -1
+  function longint landing(bit [31:0] value, longint unsigned from);
+    foreach (change_edge[i])
+      if (change_edge[i] >= from && change_value[i] == value) return longint'(change_edge[i]);
+    return -1;
+  endfunction
+endclass
+
+// A register value as its store word holds it: a coefficient in its own width, and a
+// configuration word with the bits of its fields packed from bit 0 up
+function automatic bit [31:0] reset_tb_stored_form(elb_env env, bit [APB_ADDR_W-1:0] addr,
+                                                   bit [31:0] value);
+  elb_reg_info_t info;
+  bit [31:0] packed_value;
+  int unsigned position;
+  void'(env.reg_model.lookup(addr, info));
+  case (info.check)
+    CHECK_GAIN: return value & ((32'd1 << GAIN_W) - 32'd1);
+    CHECK_OFFSET: return value & ((32'd1 << OFFSET_W) - 32'd1);
+    CHECK_SKEW: return value & ((32'd1 << SKEW_W) - 32'd1);
+    default: ;
+  endcase
+  packed_value = '0;
+  position = 0;
+  for (int b = 0; b < 32; b++) begin
+    if (info.write_mask[b]) begin
+      packed_value[position] = value[b];
+      position++;
+    end
+  end
+  return packed_value;
+endfunction
+
+// A write that landed on edge `land`, for the framing and datapath models
+function automatic void reset_tb_tell_landing(elb_env env, bit [APB_ADDR_W-1:0] addr, bit [31:0] value,
+                                              longint unsigned land);
+  int unsigned word;
+  tb_coef_t set;
+  word = (addr - REG_CONV_BASE) >> 2;
+  if (addr == REG_FRAME_CFG) begin
+    env.frame_model.cfg_write(value, land, land);
+  end else if (elb_ref_model::is_coef_word(word)) begin
+    set = elb_ref_model::apply_word(env.ref_model.latest(), word, value);
+    if (set != env.ref_model.latest())
+      env.ref_model.add_switch(land + 1, set, $sformatf("word %0d <= 0x%08h on edge %0d", word, value, land));
+  end
+endfunction
+
+// An ordinary write once linked: it returns OKAY, lands inside its access and reads back
+task automatic reset_tb_write_lands(elb_env env, reset_tb_word_watch watch, bit [APB_ADDR_W-1:0] addr,
+                                    bit [31:0] value, string what);
+  elb_apb_access_t item;
+  bit [31:0] read_back;
+  bit slverr;
+  longint land;
+  env.apb.write(addr, value, slverr);
+  item = env.apb.last();
+  if (slverr || item.timed_out || item.aborted) begin
+    env.fail($sformatf("reset: %s: write of 0x%08h to 0x%03h failed (pslverr %0b, timed out %0b)", what,
+                       value, addr, slverr, item.timed_out));
+    return;
+  end
+  land = watch.landing(reset_tb_stored_form(env, addr, value), env.conv.first_edge_after(item.start_time));
+  if (land < 0 || land > longint'(env.conv.last_edge_before(item.ready_time)))
+    env.fail($sformatf("reset: %s: OKAY write of 0x%08h to 0x%03h did not land inside its access (edge %0d)",
+                       what, value, addr, land));
+  if (land >= 0) reset_tb_tell_landing(env, addr, value, land);
+  env.reg_model.apply_write(addr, value, 4'hF);
+  env.apb.read(addr, read_back, slverr);
+  if (slverr || read_back !== value)
+    env.fail($sformatf("reset: %s: 0x%03h reads 0x%08h (pslverr %0b) after a write of 0x%08h", what, addr,
+                       read_back, slverr, value));
+endtask
+
+// A converter-side write held by the master (FRAME_CFG or an OFFSET word, in turn) through resets
+// of both domains, with the stream running. sys_rst_n falls at a point swept from just after penable
+// rises to past the landing, or just after the write landed, and adc_rst_n pulses while sys_rst_n is
+// low and is released before it, at a swept distance, or after it. The access must complete with
+// pslverr, not before the converter side is out of reset, the write must not land after the
+// converter reset, and the word must hold its reset value. An ordinary write of the same register
+// must then land. A converter-side read before some accesses moves the bridge tag that the held
+// access takes.
+task automatic reset_both_write_held(elb_env env);
+  localparam int unsigned ROUNDS = 40;
+  localparam int unsigned ADC_LAST_FROM = 32;
+  localparam int unsigned LINK_LIMIT = 200;
+  localparam realtime ADC_PERIOD = 12.5ns;
+  localparam realtime SYS_PERIOD = 10.417ns;
+  localparam realtime SWEEP_STEP = 4.11ns;
+  localparam realtime SWEEP_SPAN = 37ns;
+  localparam realtime GAP_STEP = 7.9ns;
+  localparam realtime GAP_SPAN = 120ns;
+  reset_tb_word_watch watches[int unsigned];
+  reset_tb_word_watch watch;
+  elb_apb_access_t item;
+  bit [APB_ADDR_W-1:0] addr;
+  bit [31:0] current[int unsigned];
+  bit [31:0] held_value;
+  bit [31:0] held_stored;
+  bit [31:0] next_value;
+  bit [31:0] value;
+  bit slverr;
+  bit is_frame;
+  bit after_landing;
+  bit adc_last;
+  bit extra_read;
+  bit completed_first;
+  bit landed_before_sys;
+  bit landed_before_adc;
+  int unsigned word;
+  int unsigned low_edges;
+  int unsigned sweeps;
+  int unsigned held_rounds;
+  int unsigned missed_rounds;
+  int unsigned early_falls;
+  int unsigned class_count[2][2][2];
+  int unsigned link_cycles;
+  int unsigned max_link_cycles;
+  int site;
+  longint land;
+  longint late_land;
+  longint unsigned start_edge;
+  longint unsigned reset_beat;
+  realtime access_time;
+  realtime sys_fall_time;
+  realtime sys_rise_time;
+  realtime adc_rise_time;
+  realtime last_release;
+  realtime adc_live_time;
+  realtime link_time;
+  realtime link_bound;
+  realtime offset;
+
+  stream_tb_setup(env, 16, 4);
+  env.sb.drops_forbidden = 1'b0;
+  env.axis.ready_mode = READY_RANDOM;
+  env.axis.ready_percent = 90;
+  env.reg_model.conv_linked();
+  link_bound = 13 * ADC_PERIOD + 14 * SYS_PERIOD;
+
+  // Watched words: FRAME_CFG and the four offsets
+  current[TB_WORD_FRAME_CFG] = elb_frame_model::cfg_pack(16, 4);
+  for (int unsigned k = 0; k < SUBADCS; k++) current[TB_WORD_OFFSET0+k] = '0;
+  foreach (current[w]) begin
+    site = upset_word_site(w);
+    if (site < 0) begin
+      env.fail($sformatf("reset: no upset tap on store word %0d", w));
+      return;
+    end
+    watches[w] = new(env.adc_vif, site);
+    watch = watches[w];
+    fork
+      reset_tb_word_watch running_watch = watch;
+      running_watch.run();
+    join_none
+    addr = REG_CONV_BASE + APB_ADDR_W'(4 * w);
+    stream_tb_read(env, addr, value);
+    if (value !== current[w] || watch.vote !== reset_tb_stored_form(env, addr, value))
+      env.fail($sformatf("reset: store word %0d holds 0x%08h, 0x%03h reads 0x%08h, expected 0x%08h", w,
+                         watch.vote, addr, value, current[w]));
+  end
+
+  void'(stream_tb_start_train(env, 64));
+  stream_tb_wait_lock(env, 400);
+
+  sweeps = 0;
+  held_rounds = 0;
+  missed_rounds = 0;
+  early_falls = 0;
+  max_link_cycles = 0;
+  class_count = '{default: 0};
+  for (int unsigned round = 0; round < ROUNDS; round++) begin
+    is_frame = round % 2 == 0;
+    after_landing = (round / 2) % 2 == 1;
+    extra_read = round % 3 == 0;
+    adc_last = round >= ADC_LAST_FROM;
+    word = is_frame ? TB_WORD_FRAME_CFG : TB_WORD_OFFSET0 + $urandom_range(SUBADCS - 1);
+    addr = REG_CONV_BASE + APB_ADDR_W'(4 * word);
+    watch = watches[word];
+    if (is_frame) begin
+      do held_value = elb_frame_model::cfg_pack($urandom_range(BLOCK_LEN_MAX, 1), $urandom_range(8, 1));
+      while (held_value == FRAME_CFG_RESET || held_value == current[word]);
+    end else begin
+      do held_value = 32'($urandom_range(2 * OFFSET_MAX) - OFFSET_MAX);
+      while (held_value == 0 || held_value == current[word]);
+    end
+    held_stored = reset_tb_stored_form(env, addr, held_value);
+
+    env.wait_adc(150 + $urandom_range(60));
+    if (extra_read) begin
+      stream_tb_read(env, REG_FRAME_CFG, value);
+      if (value !== current[TB_WORD_FRAME_CFG])
+        env.fail($sformatf("reset: round %0d: FRAME_CFG reads 0x%08h, expected 0x%08h", round, value,
+                           current[TB_WORD_FRAME_CFG]));
+    end
+
+    // Bridge idle, and no frame pulse near the converter reset
+    env.wait_sys(12);
+    stream_tb_wait_pulse_free(env, 36, 20);
+
+    item = '{default: 0};
+    item.write = 1'b1;
+    item.addr = addr;
+    item.wdata = held_value;
+    item.strb = 4'hF;
+    start_edge = env.conv.next_beat();
+    offset = 0;
+    reset_beat = 0;
+    low_edges = 0;
+    link_time = -1.0;
+    link_cycles = 0;
+    fork
+      env.apb.access(item, 0, 1'b1);
+      begin
+        // The access phase starts on the edge after the setup phase, and penable rises just after it
+        @(posedge env.apb_vif.psel);
+        @(posedge env.sys_vif.clk);
+        access_time = $realtime;
+        if (after_landing) begin
+          for (int unsigned n = 0; n < 40 && watch.vote != held_stored; n++) begin
+            @(posedge env.adc_vif.clk);
+            #2ps;
+          end
+          #($urandom_range(300, 6000) * 1ps);
+        end else begin
+          offset = 1.5ns + (sweeps * SWEEP_STEP - SWEEP_SPAN * $floor(sweeps * SWEEP_STEP / SWEEP_SPAN));
+          sweeps++;
+          #(offset);
+        end
+        env.clear_of_edges();
+        sys_fall_time = $realtime;
+        env.set_sys_reset(1'b1);
+        env.reg_model.reset_sys();
+
+        #($urandom_range(500, 15000) * 1ps);
+        env.clear_of_edges();
+
+        // A landing before the converter reset counts for the models; the reset then undoes it
+        land = watch.landing(held_stored, start_edge);
+        if (land >= 0) reset_tb_tell_landing(env, addr, held_value, land);
+        reset_beat = env.conv.next_beat();
+        for (longint unsigned n = reset_beat - 20; n < reset_beat; n++)
+          if (env.conv.beats[n].frame_sync)
+            env.fail($sformatf("reset: round %0d: frame pulse on beat %0d before the converter reset; stimulus error",
+                               round, n));
+        env.set_adc_reset(1'b1);
+        env.reg_model.reset_conv();
+        env.reg_model.conv_ready = 1'b0;
+        if (env.ref_model.latest() != elb_ref_model::identity())
+          env.ref_model.add_switch(reset_beat, elb_ref_model::identity(), "converter reset");
+
+        // Releases in either order
+        low_edges = 1 + $urandom_range(3);
+        if (!adc_last) begin
+          repeat (low_edges) @(posedge env.adc_vif.clk);
+          #($urandom_range(1000, 11000) * 1ps);
+          env.clear_of_edges();
+          env.set_adc_reset(1'b0);
+          adc_rise_time = $realtime;
+          #(0.5ns + round * GAP_STEP - GAP_SPAN * $floor(round * GAP_STEP / GAP_SPAN));
+          env.clear_of_edges();
+          env.set_sys_reset(1'b0);
+          sys_rise_time = $realtime;
+        end else begin
+          env.wait_sys(1 + $urandom_range(2));
+          #($urandom_range(1000, 9000) * 1ps);
+          env.clear_of_edges();
+          env.set_sys_reset(1'b0);
+          sys_rise_time = $realtime;
+          repeat (low_edges) @(posedge env.adc_vif.clk);
+          #($urandom_range(1000, 11000) * 1ps);
+          env.clear_of_edges();
+          env.set_adc_reset(1'b0);
+          adc_rise_time = $realtime;
+        end
+        last_release = sys_rise_time > adc_rise_time ? sys_rise_time : adc_rise_time;
+
+        // CONV_READY back on the status port
+        while (link_cycles < LINK_LIMIT) begin
+          @(env.sys_vif.mon_cb);
+          link_cycles++;
+          if (env.sys_vif.mon_cb.status[STATUS_CONV_READY] === 1'b1) begin
+            link_time = $realtime;
+            break;
+          end
+        end
+      end
+    join
+    env.reg_model.conv_linked();
+    current[TB_WORD_FRAME_CFG] = FRAME_CFG_RESET;
+    for (int unsigned k = 0; k < SUBADCS; k++) current[TB_WORD_OFFSET0+k] = '0;
+
+    // The converter side leaves reset on the second rising edge after the pin rises, and the
+    // bridge cannot link up before that
+    env.wait_adc(2);
+    adc_live_time = env.conv.edge_time[env.conv.first_edge_after(adc_rise_time) + 1];
+
+    land = watch.landing(held_stored, start_edge);
+    late_land = watch.landing(held_stored, reset_beat);
+    completed_first = item.ready_time < sys_fall_time;
+    landed_before_sys = land >= 0 && env.conv.edge_time[land] < sys_fall_time;
+    landed_before_adc = land >= 0 && land < reset_beat;
+    $display(
+        "reset: round %0d: %s 0x%08h to 0x%03h%s, sys_rst_n fell %.3f ns into the access phase (%s), adc_rst_n low over %0d edges and released %.3f ns %s sys_rst_n; %s, %s after %0d wait states, %.3f ns after the last release, CONV_READY %0d sys_clk cycles after it",
+        round, is_frame ? "FRAME_CFG" : "OFFSET", held_value, addr, extra_read ? " after a read" : "",
+        (sys_fall_time - access_time) / 1ns, after_landing ? "after the landing" : "swept",
+        low_edges, (adc_last ? adc_rise_time - sys_rise_time : sys_rise_time - adc_rise_time) / 1ns,
+        adc_last ? "after" : "before",
+        landed_before_sys ? "landed before sys_rst_n" :
+            (landed_before_adc ? "landed in sys_rst_n before adc_rst_n" : "not landed before adc_rst_n"),
+        item.timed_out ? "timed out" : (item.slverr ? "pslverr" : "okay"), item.wait_states,
+        (item.ready_time - last_release) / 1ns, link_cycles);
+
+    // Outcome against the rule
+    if (item.timed_out || item.aborted) begin
+      env.fail($sformatf("reset: round %0d: write held through both resets never completed", round));
+    end else if (completed_first) begin
+      missed_rounds++;
+      if (item.slverr || !landed_before_sys)
+        env.fail($sformatf("reset: round %0d: write completed before any reset with pslverr %0b, landed %0b",
+                           round, item.slverr, landed_before_sys));
+    end else begin
+      held_rounds++;
+      class_count[is_frame][landed_before_sys][adc_last]++;
+      if (sys_fall_time < access_time + SYS_PERIOD) early_falls++;
+      if (!item.slverr)
+        env.fail($sformatf("reset: round %0d: write held through both resets completed without pslverr (%s)",
+                           round, landed_before_sys ? "it had landed before sys_rst_n" :
+                                                      "it had not landed before sys_rst_n"));
+      if (item.ready_time <= sys_rise_time)
+        env.fail($sformatf("reset: round %0d: write completed while sys_rst_n was low", round));
+      if (item.ready_time <= adc_live_time)
+        env.fail($sformatf("reset: round %0d: write completed %.3f ns before the converter side left its reset",
+                           round, (adc_live_time - item.ready_time) / 1ns));
+    end
+    if (late_land >= 0)
+      env.fail($sformatf(
+               "reset: round %0d: write of 0x%08h to 0x%03h performed after the converter reset, on edge %0d (adc_rst_n fell before edge %0d)",
+               round, held_value, addr, late_land, reset_beat));
+    if (link_time < 0)
+      env.fail($sformatf("reset: round %0d: CONV_READY not back within %0d sys_clk cycles", round, LINK_LIMIT));
+    else if (link_time - last_release > link_bound)
+      env.fail($sformatf("reset: round %0d: CONV_READY back %.3f ns after the last release, limit %.3f ns", round,
+                         (link_time - last_release) / 1ns, link_bound / 1ns));
+    if (link_cycles > max_link_cycles) max_link_cycles = link_cycles;
+
+    // Every watched word holds its reset value, and the register reads it
+    foreach (watches[w]) begin
+      value = reset_tb_stored_form(env, REG_CONV_BASE + APB_ADDR_W'(4 * w), current[w]);
+      if (watches[w].vote !== value)
+        env.fail($sformatf("reset: round %0d: store word %0d holds 0x%08h after the converter reset, expected 0x%08h",
+                           round, w, watches[w].vote, value));
+    end
+    env.apb.read(addr, value, slverr);
+    if (slverr || value !== current[word])
+      env.fail($sformatf("reset: round %0d: 0x%03h reads 0x%08h (pslverr %0b) after the resets, expected 0x%08h",
+                         round, addr, value, slverr, current[word]));
+
+    // An ordinary write of the same register lands, and the frame is set up again
+    if (!is_frame) begin
+      do next_value = 32'($urandom_range(2 * OFFSET_MAX) - OFFSET_MAX);
+      while (next_value == 0);
+      reset_tb_write_lands(env, watch, addr, next_value, $sformatf("round %0d", round));
+      current[word] = next_value;
+    end
+    reset_tb_write_lands(env, watches[TB_WORD_FRAME_CFG], REG_FRAME_CFG, elb_frame_model::cfg_pack(16, 4),
+                         $sformatf("round %0d", round));
+    current[TB_WORD_FRAME_CFG] = elb_frame_model::cfg_pack(16, 4);
+    stream_tb_wait_lock(env, 600);
+  end
+
+  env.wait_adc(300);
+  stream_tb_finish(env, 1'b0);
+  $display(
+      "reset: %0d rounds held through both resets (%0d with sys_rst_n falling before the first edge of the access phase), %0d completed before them, CONV_READY back within %0d sys_clk cycles",
+      held_rounds, early_falls, missed_rounds, max_link_cycles);
+  for (int f = 0; f < 2; f++)
+    for (int l = 0; l < 2; l++)
+      for (int a = 0; a < 2; a++)
+        if (class_count[f][l][a] == 0)
+          env.fail($sformatf("reset: no held %s write %s before sys_rst_n with adc_rst_n released %s it; stimulus error",
+                             f ? "FRAME_CFG" : "OFFSET", l ? "landed" : "not landed", a ? "after" : "before"));
+endtask
+
 task automatic reset_run_test(string name, elb_env env, output bit known);
   known = 1'b1;
   case (name)
@@ -1134,6 +1549,7 @@ task automatic reset_run_test(string name, elb_env env, output bit known);
     "reset_adc_ovr_in_reset": reset_adc_ovr_in_reset(env);
     "reset_sys_alarm_ovr": reset_sys_alarm_ovr(env);
     "reset_adc_during_ack": reset_adc_during_ack(env);
+    "reset_both_write_held": reset_both_write_held(env);
     default: known = 1'b0;
   endcase
 endtask

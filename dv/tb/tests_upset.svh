@@ -297,6 +297,27 @@ function automatic void upset_find(upset_kind_e kind, string words[$], ref int s
   end
 endfunction
 
+// Site of store word i below the variant top's u_tiadc, or -1 when there is not exactly one
+function automatic int upset_word_site(int unsigned word);
+  int sites[$];
+  string words[$];
+  words = '{"u_tiadc.u_store.", $sformatf("gen_word[%0d].u_word.", word)};
+  upset_find(UPSET_WORD, words, sites);
+  return sites.size() == 1 ? sites[0] : -1;
+endfunction
+
+// Bitwise vote of a store word's three copies as they stand
+function automatic bit [31:0] upset_word_vote(int site);
+  bit [31:0] a;
+  bit [31:0] b;
+  bit [31:0] c;
+  if (site < 0 || !upset_word_copy_a.exists(site)) return '0;
+  a = upset_word_copy_a[site];
+  b = upset_word_copy_b[site];
+  c = upset_word_copy_c[site];
+  return (a & b) | (a & c) | (b & c);
+endfunction
+
 
 // Converter and system registers that an upset must not change
 task automatic upset_snapshot(elb_env env, ref bit [31:0] values[$]);
