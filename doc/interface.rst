@@ -1174,11 +1174,16 @@ abandons during the reset (``psel`` dropped before ``pready``) may or may not
 have been performed, and the next converter-side transfer is performed
 normally.
 
-When both domains are reset while an access is held, the access returns
-``pslverr`` once the bridge has linked up again, whether or not the system
-side saw the converter side go down, and it is not performed after the
-converter reset. A write that had landed before the converter reset is undone
-by that reset, as for any converter reset.
+The system side sends a converter-side access to the converter side on the
+first rising edge of ``sys_clk`` in its access phase at which the bridge is
+linked and has finished the previous access, which is normally the first edge
+of the access phase. When both domains are reset while an access is held, an
+access that had been sent before ``sys_rst_n`` asserted returns ``pslverr``,
+whether or not the system side saw the converter side go down, and it is not
+performed after the converter reset. A write that had landed before the
+converter reset is undone by that reset, as for any converter reset. An access
+that had not been sent is treated like one that starts after the resets: it
+either returns ``pslverr`` with no change or is performed once.
 
 A reset of one copy of the reset synchronizers is covered under
 `Protected state`_.

@@ -225,9 +225,11 @@ example ``lms_clip_lane15 gos 643 sim`` (the halves are ``sim`` and
    * - 
      - ``reset_both_write_held``
      - converter-side writes held through a system reset during which
-       ``adc_rst_n`` pulses, ending before or after ``sys_rst_n`` rises: the
-       access completes with ``pslverr``, the word reads its reset value, and
-       the next write lands
+       ``adc_rst_n`` pulses, ending before or after ``sys_rst_n`` rises: an
+       access sent before ``sys_rst_n`` fell completes with ``pslverr`` and
+       the word reads its reset value, one that ``sys_rst_n`` caught before
+       the first edge of its access phase returns ``pslverr`` or lands once,
+       and the next write lands
    * - 
      - ``reset_adc_first_okay``, ``reset_adc_first_okay_long``
      - a converter register read started one cycle later after each new

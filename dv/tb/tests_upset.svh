@@ -316,6 +316,18 @@ function automatic bit upset_word_agrees(int site);
       upset_word_copy_b[site] == upset_word_copy_c[site];
 endfunction
 
+// Bitwise vote of a store word's three copies as they stand
+function automatic bit [31:0] upset_word_vote(int site);
+  bit [31:0] a;
+  bit [31:0] b;
+  bit [31:0] c;
+  if (site < 0 || !upset_word_copy_a.exists(site)) return '0;
+  a = upset_word_copy_a[site];
+  b = upset_word_copy_b[site];
+  c = upset_word_copy_c[site];
+  return (a & b) | (a & c) | (b & c);
+endfunction
+
 
 // Converter and system registers that an upset must not change
 task automatic upset_snapshot(elb_env env, ref bit [31:0] values[$]);
