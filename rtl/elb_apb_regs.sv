@@ -270,8 +270,9 @@ module elb_apb_regs
 
   // The converter end's answer holds the tag of the last access it performed, and a new
   // access always takes the other tag. A transfer still held after our reset whose tag the
-  // answer carries was therefore performed before the reset. The answer holds still from
-  // the link handshake on, so it is read directly.
+  // answer carries was therefore performed before the reset, or answered with an error in
+  // the link handshake after a converter reset. The answer holds still from the link
+  // handshake on, so it is read directly.
   assign performed = transfer_q.held && conv_sys_ack_tag == transfer_q.tag;
 
   always_comb begin
