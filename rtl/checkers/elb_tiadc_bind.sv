@@ -29,7 +29,7 @@ bind elb_tiadc elb_transfer_once_chk u_transfer_once_chk (
     .apb_penable                   (apb_penable),
     .regs_payload_load             (u_apb_regs.payload_load),
     .regs_response_load            (u_apb_regs.response_load),
-    .regs_access_idle              (u_apb_regs.bridge_q.access == u_apb_regs.ACCESS_IDLE),
+    .regs_ack_seen                 (u_apb_regs.conv_seen.ack),
     .sys_conv_tag                  (sys_conv_tag),
     .conv_sys_ack_tag              (conv_sys_ack_tag),
     .conv_sys_error                (conv_sys_error),

@@ -18,7 +18,7 @@ module elb_transfer_once_chk
     input logic       apb_penable,
     input logic       regs_payload_load,
     input logic       regs_response_load,
-    input logic       regs_access_idle,
+    input logic       regs_ack_seen,
     input logic       sys_conv_tag,
     input logic       conv_sys_ack_tag,
     input logic       conv_sys_error,
@@ -59,8 +59,8 @@ module elb_transfer_once_chk
                 || bridge_ingress_clear_valid || bridge_scrub_clear_corrections
                 || bridge_scrub_clear_recoveries;
 
-  // Answer taken after the relink without sending the transfer again
-  assign answer_taken = regs_response_load && regs_access_idle;
+  // Answer taken with no acknowledge, as only a transfer held through a system reset is
+  assign answer_taken = regs_response_load && !regs_ack_seen;
 
   // Transfer numbers
   always_ff @(posedge sys_clk) begin
