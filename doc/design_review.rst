@@ -295,8 +295,8 @@ done about each.
      - medium
      - Both are prepared a cycle ahead, and the specification says that they
        come from the cycle before the slot.
-     - ``make synth``. Its remaining miss of 0.09 ns is listed in the known
-       issues
+     - ``make synth``, which now finds no negative setup slack at the slow
+       corner before layout in either variant
    * - LR-15
      - The product r A of the fs/4 test, and the offset removal in front of
        the beat reduction, miss the clock by up to 1.6 ns at the slow

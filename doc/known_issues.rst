@@ -62,14 +62,6 @@ Targets missed
        model wanders 0.054 LSB, and the cause of the difference is not found.
        A dead zone on the offset window sum is the next change to try. The
        first design left image spurs of -53 dBc and the second -60.9 dBc.
-   * - no negative setup slack before layout (``adc_clk``, slow corner)
-     - missed by 0.053 ns in GOS, into the skew window sum of the estimator's
-       vote, and by 0.010 ns in GO, from the register bridge's payload
-       register through the store's write decode into a stored word
-       (``make synth``). The constraints now take 0.4 ns of setup
-       uncertainty on ``adc_clk``, and which path comes out late moves with
-       every small change of the RTL. No fix was tried. After layout both variants meet with
-       +2.99 ns (GOS) and +3.22 ns (GO) at the slow corner (``make pnr``).
    * - re-convergence within 2^27 samples after a step change of the
        mismatch
      - missed for gain. A +0.5% gain step after settling is under what the

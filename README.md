@@ -193,17 +193,17 @@ skew).
 | Full-scale clipping bursts, same limits | 0 steps, 67 cycles | 0 steps, 17 cycles | `make test` (`robust_clip_bursts`) |
 | Every protected word scrubbed within 256 cycles, worst time from an upset to agreeing copies | 38 cycles over 111 upsets | 38 cycles over 87 upsets | `make test` (`scrub_single`) |
 | Re-convergence within 2^27 samples (104.9 ms) after +0.5% gain and +0.3% Ts skew on sub-converter 2 at 2^27 samples, back within twice the settled residual, 4 seeds | **missed** for gain: gain back on 2 of 4 seeds (81.3 and 94.2 ms), skew back on 4 of 4 (12.3 to 37.4 ms) | **missed**: gain back on none of 4 seeds, 878 to 2,342 ppm from the settled value at the end | `make reconverge SPUR_SEEDS=4` |
-| No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis and the constraints' clock uncertainty, input transitions and output loads | **missed** at slow `adc_clk`: slow -0.05 / +0.59 ns, fast +7.12 / +2.45 ns | **missed** at slow `adc_clk`: slow -0.01 / +0.84 ns, fast +7.09 / +2.66 ns | `make synth` |
-| No negative slack on the clock crossings before layout, at most 10.417 ns each way, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.16 / +8.88 ns, fast +8.69 / +9.79 ns | slow +6.25 / +8.97 ns, fast +8.72 / +9.83 ns | `make synth` |
-| Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.79 / -0.17 ns, fast -0.35 / -0.14 ns | slow -0.79 / -0.14 ns, fast -0.35 / -0.14 ns | `make synth` |
-| No negative setup / hold slack after layout, slow corner, `adc_clk` | +2.99 / +0.32 ns | +3.22 / +0.29 ns | `make pnr`, on the final netlists |
-| The same, slow corner, `sys_clk` | +1.66 / +0.23 ns | +1.43 / +0.33 ns | `make pnr`, on the final netlists |
-| The same, fast corner, `adc_clk` | +8.12 / +0.12 ns | +8.19 / +0.10 ns | `make pnr`, on the final netlists |
-| The same, fast corner, `sys_clk` | +2.93 / +0.20 ns | +2.82 / +0.19 ns | `make pnr`, on the final netlists |
-| No negative slack on the clock crossings after layout, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.59 / +8.96 ns, fast +8.88 / +9.84 ns | slow +6.84 / +9.03 ns, fast +8.97 / +9.87 ns | `make pnr`, on the final netlists |
-| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (44.9%) | 0 unrouted, 0 violations (42.6%) | `make pnr`, on the final netlists |
-| Cells and area after synthesis, with the macros | 214,530 cells, 3.33 mm² | 80,660 cells, 1.60 mm² | `make synth` |
-| Every triplicated register kept as three copies | 242 registers (8,703 flops) | 211 registers (6,657 flops) | `make synth` |
+| No negative setup slack before layout, `adc_clk` 80 MHz / `sys_clk` 96 MHz, slow corner (1.08 V, 125 °C) and fast corner (1.32 V, -40 °C), with the wire estimate of synthesis and the constraints' clock uncertainty, input transitions and output loads | slow +0.45 / +1.25 ns, fast +7.33 / +2.76 ns | slow +0.11 / +1.00 ns, fast +7.16 / +2.67 ns | `make synth` |
+| No negative slack on the clock crossings before layout, at most 10.417 ns each way, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.23 / +8.94 ns, fast +8.70 / +9.81 ns | slow +6.40 / +9.04 ns, fast +8.78 / +9.85 ns | `make synth` |
+| Hold slack before layout, `adc_clk` / `sys_clk`, ideal clocks and no wires, before hold repair (indicative only, the layout decides) | slow -0.79 / -0.18 ns, fast -0.35 / -0.14 ns | slow -0.79 / -0.19 ns, fast -0.35 / -0.14 ns | `make synth` |
+| No negative setup / hold slack after layout, slow corner, `adc_clk` | +3.37 / +0.33 ns | +3.39 / +0.33 ns | `make pnr`, on the final netlists |
+| The same, slow corner, `sys_clk` | +1.19 / +0.30 ns | +2.04 / +0.27 ns | `make pnr`, on the final netlists |
+| The same, fast corner, `adc_clk` | +8.12 / +0.13 ns | +8.18 / +0.15 ns | `make pnr`, on the final netlists |
+| The same, fast corner, `sys_clk` | +2.71 / +0.19 ns | +3.10 / +0.19 ns | `make pnr`, on the final netlists |
+| No negative slack on the clock crossings after layout, `adc_clk` to `sys_clk` / `sys_clk` to `adc_clk` | slow +6.49 / +9.00 ns, fast +8.81 / +9.86 ns | slow +6.23 / +9.01 ns, fast +8.69 / +9.87 ns | `make pnr`, on the final netlists |
+| Every net routed, 0 router DRC violations (and utilization) | 0 unrouted, 0 violations (44.9%) | 0 unrouted, 0 violations (42.4%) | `make pnr`, on the final netlists |
+| Cells and area after synthesis, with the macros | 215,024 cells, 3.33 mm² | 80,498 cells, 1.60 mm² | `make synth` |
+| Every triplicated register kept as three copies | 243 registers (8,706 flops) | 212 registers (6,660 flops) | `make synth` |
 | Synthesized netlist proved equal to the RTL | proved | proved | `make equiv` |
 | Routed netlist proved equal to the RTL | proved | proved | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass | pass | `make gls` |
