@@ -133,15 +133,14 @@ Checks not run
        1,090,400). The lock times in the README come from ``make spurs``, and
        the CI test ``lms_converge`` checks lock on two seeds per variant.
    * - CI time
-     - over the aim of half an hour. The last ``.ci/run`` in a clean clone
-       passed in 47.5 minutes on 8 cores, beside layout, equivalence and
-       gate-level runs for much of it, and the Verilator chain (three
-       testbench builds, then 372 runs) took all of it. The simulator chain
-       (lint, elaboration, 376 simulator runs, the channelizer's unit bench
-       and measurements, 66 mutants and 15 proofs) took 40 minutes beside it.
+     - within the aim of half an hour only on a machine that runs nothing
+       else. The last ``.ci/run`` in a clean clone passed in 20.3 minutes on
+       8 otherwise idle cores, and the Verilator chain (three testbench
+       builds, then 376 runs) took 20.2 of them. The run before, beside
+       layout, equivalence and gate-level runs, took 47.5 minutes.
    * - line coverage of GO alone
-     - 87.9%, under 90%. ``make coverage`` checks the limit over both
-       variants together (90.2% of lines, 94.4% of branches), because the
+     - 88.0%, under 90%. ``make coverage`` checks the limit over both
+       variants together (90.3% of lines, 94.5% of branches), because the
        two share most of their RTL.
 
 Accepted weaknesses

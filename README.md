@@ -208,12 +208,12 @@ skew).
 | Routed netlist proved equal to the RTL | proved | proved | `make equiv EQ_NETLIST=routed` |
 | Synthesized netlist passes one top-level test from X, control outputs known from reset on | pass | pass | `make gls` |
 | Lint and elaboration clean | clean | clean | `make lint`, `make elab` |
-| Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (347 lines of Elbeuf-TIADC over both variants, 25 of the channelizer, and 4 chained lines in the simulator only: 748 runs) | 743 runs pass; the other 5 are the listed known issues (`lms_clip_lane15` seed 643 in the simulator, `lms_runaway_skew0` seed 912 in both, `chan_stall_budget` seed 181 in both) | one run for both variants | `make test` |
-| At least 90% of lines and branches, checked over both variants together (90.2% and 94.4%) | lines 92.2%, branches 95.2% | lines 87.9%, branches 93.5% | `make coverage` |
+| Every test line passes, in the simulator and again in Verilator from a random initial state, with every checker bound (351 lines of Elbeuf-TIADC over both variants, 25 of the channelizer, and 4 chained lines in the simulator only: 756 runs) | 751 runs pass; the other 5 are the listed known issues (`lms_clip_lane15` seed 643 in the simulator, `lms_runaway_skew0` seed 912 in both, `chan_stall_budget` seed 181 in both) | one run for both variants | `make test` |
+| At least 90% of lines and branches, checked over both variants together (90.3% and 94.5%) | lines 92.2%, branches 95.3% | lines 88.0%, branches 93.6% | `make coverage` |
 | Every cover point of the verification plan hit | 60 of 60, counted over both variants | counted over both variants | `make coverage` |
 | Every proof passes, with its kind and depth in `doc/verification.rst` | 15 of 15 (unit harnesses, one run for both variants and the channelizer): TMR vote, store, scrubber, step engine and the corner turn's control complete, FIFO, bridge (with resets of either side in mid-traffic, on one clock) and the corner turn's data bounded, five cover runs | one run for both variants | `make formal` |
 | Every mutant row killed or proved equivalent, at most two waived | 57 rows: 51 killed by their tests, 4 proved equivalent in an earlier run (M036, M046 and M053 by eqy, M055 by a whole-unit proof of `elb_lms_step` in each variant; `make mutant-proofs` was not run again), 2 waived with their reasons (M020, M042) | one table for both variants | `make mutants`, `make mutant-proofs` |
-| CI within half an hour | **missed**: 47.5 minutes for `.ci/run` in a clean clone on 8 cores, beside layout, equivalence and gate-level runs for much of it (the Verilator chain took all of it) | one run for both variants | `make ci` |
+| CI within half an hour | 20.3 minutes for `.ci/run` in a clean clone on 8 otherwise idle cores (the Verilator chain took 20.2 of them); the run before, beside layout, equivalence and gate-level jobs, took 47.5 minutes | one run for both variants | `make ci` |
 
 The pass or fail spur figure averages 16 consecutive records of 16,384 points
 taken with the loops held after 2^30 samples, with the tones on bins of the
