@@ -366,10 +366,10 @@ module elb_bridge_fv
     end
   end
 
-  // Every transfer is performed at most once between converter resets and answered from its
-  // own performance. A transfer runs from the first cycle of its access phase to pready, and
-  // our requester holds it through resets of either side. A converter reset undoes a write
-  // that landed, so the transfer may then be performed again or answered with pslverr.
+  // Every transfer is performed at most once, resets of either side included, and answered
+  // from its own performance. A transfer runs from the first cycle of its access phase to
+  // pready, and our requester holds it through resets of either side. A converter reset undoes
+  // a write that landed, and the transfer is then answered with pslverr.
   if (!TWO_CLOCKS) begin : gen_transfer
     typedef struct packed {
       logic                  performed_any;

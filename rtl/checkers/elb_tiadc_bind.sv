@@ -30,8 +30,6 @@ bind elb_tiadc elb_transfer_once_chk u_transfer_once_chk (
     .regs_payload_load             (u_apb_regs.payload_load),
     .regs_response_load            (u_apb_regs.response_load),
     .regs_ack_seen                 (u_apb_regs.conv_seen.ack),
-    .sys_conv_tag                  (sys_conv_tag),
-    .conv_sys_ack_tag              (conv_sys_ack_tag),
     .conv_sys_error                (conv_sys_error),
     .bridge_respond                (u_reg_bridge.respond),
     .bridge_answer_load            (u_reg_bridge.u_answer.enable),

@@ -19,8 +19,6 @@ module elb_transfer_once_chk
     input logic       regs_payload_load,
     input logic       regs_response_load,
     input logic       regs_ack_seen,
-    input logic       sys_conv_tag,
-    input logic       conv_sys_ack_tag,
     input logic       conv_sys_error,
     input logic       bridge_respond,
     input logic       bridge_answer_load,
@@ -41,11 +39,11 @@ module elb_transfer_once_chk
   logic      perform;
   logic      answer_taken;
   // The numbers start from power-up and no reset clears them, so a performance is remembered
-  // through resets of either end or both
+  // through resets of either end or both. The first transfer is number 1, so a performed
+  // number of 0 stands for none yet.
   transfer_t transfer_q = '0;
   transfer_t sent_q = '0;
   transfer_t performed_q = '0;
-  logic      performed_valid_q = 1'b0;
   logic      answer_performed_q = 1'b0;
   logic      adc_reset_seen_q;
 
@@ -81,10 +79,7 @@ module elb_transfer_once_chk
   // Last performance, and whether the answer was last loaded by one or by the link handshake
   // after a converter reset
   always_ff @(posedge adc_clk) begin
-    if (perform) begin
-      performed_q       <= sent_q;
-      performed_valid_q <= 1'b1;
-    end
+    if (perform) performed_q <= sent_q;
     if (bridge_answer_load) answer_performed_q <= perform;
   end
 
@@ -92,14 +87,15 @@ module elb_transfer_once_chk
   // converter reset is answered with the error of the link handshake, not performed again.
   a_performed_once :
   assert property (@(posedge adc_clk) disable iff (!adc_run)
-    perform |-> !performed_valid_q || performed_q != sent_q);
+    perform |-> performed_q != sent_q);
 
-  // An answer taken without sending the transfer again is that transfer's own: it carries the
-  // transfer's tag, and it was loaded either by a performance within the transfer or, after a
-  // converter reset within the transfer, by the link handshake with the error set
+  // An answer taken without sending the transfer again is that transfer's own: it was loaded
+  // either by a performance within the transfer or, after a converter reset within the
+  // transfer, by the link handshake with the error set. Its tag is checked with every other
+  // answer's by a_answer_tag.
   a_answer_own_transfer :
   assert property (@(posedge sys_clk) disable iff (!sys_run)
-    answer_taken |-> conv_sys_ack_tag == sys_conv_tag
-    && (answer_performed_q ? performed_q == transfer_q : conv_sys_error && adc_reset_seen_q));
+    answer_taken |-> (answer_performed_q ? performed_q == transfer_q
+                                         : conv_sys_error && adc_reset_seen_q));
 
 endmodule
