@@ -254,21 +254,24 @@ For example, take a ``FRAME_CFG`` write while the answer holds tag 0:
    completes on edge u+2. The store was written once and alignment restarted
    once.
 
-After its own reset the converter end loads the answer once, on its step
-from ``LINK_RESET`` to ``LINK_ACK``, with the tag of the system end's sent
+After its own reset the converter end loads the answer once, on its step from
+``LINK_RESET`` to ``LINK_ACK``, with the tag of the system end's sent
 transfer, the error set and the read data zero. The system end reads no answer
 at that point, because it is waiting in the link handshake itself. The load
-settles a transfer that the system end held through resets of both ends,
-whether or not it saw ``down``: its tag is now in the answer, so it completes
-with ``pslverr``, like any access that meets a converter reset, and it is not
-sent to the converter end that has just left reset. Without the load, a
-transfer performed before the converter reset would complete normally,
-although the reset has undone it, and one not yet performed would be
-performed. The load also makes the answer known from power-up on, which the
-tag rule needs for the first access, because the sent transfer clears on the
-first edge outside an access phase. When no transfer is held, the tag that the
-load takes may be changing, and any value will do, because the next new access
-takes the other tag anyway.
+settles a transfer that the system end still holds through resets of both
+ends, whether or not it saw ``down``: its tag is now in the answer, so it
+completes with ``pslverr``, like any access that meets a converter reset, and
+it is not sent to the converter end that has just left reset. A converter
+reset that begins after ``sys_rst_n`` is released can come too late for that:
+the system end may already have linked up, found its tag in the earlier answer
+and completed the transfer from it, and the reset then undoes a landed write
+as any converter reset does. Without the load, a transfer performed before the
+converter reset would complete normally, although the reset has undone it, and
+one not yet performed would be performed. The load also makes the answer known
+from power-up on, which the tag rule needs for the first access, because the
+sent transfer clears on the first edge outside an access phase. When no
+transfer is held, the tag that the load takes may be changing, and any value
+will do, because the next new access takes the other tag anyway.
 
 The store (``elb_tmr_store``) has one write port behind a fixed-priority
 arbiter whose requesters are an array in priority order: the scrubber's

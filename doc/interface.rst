@@ -1178,9 +1178,14 @@ The system side sends a converter-side access to the converter side on the
 first rising edge of ``sys_clk`` in its access phase at which the bridge is
 linked and has finished the previous access, which is normally the first edge
 of the access phase. When both domains are reset while an access is held, an
-access that had been sent before ``sys_rst_n`` asserted returns ``pslverr``,
-whether or not the system side saw the converter side go down, and it is not
-performed after the converter reset. A write that had landed before the
+access that had been sent before ``sys_rst_n`` asserted is not performed after
+the converter reset. If the converter reset begins before ``sys_rst_n`` is
+released, before or after ``sys_rst_n`` asserts, the access returns
+``pslverr``, whether or not the system side saw the converter side go down. A
+converter reset that begins later is a converter reset during a converter-side
+access, with the outcomes given under `Writes, checks and errors`_: once the
+converter side has answered, which it may have done before the system reset,
+the access may complete either way. A write that had landed before the
 converter reset is undone by that reset, as for any converter reset. An access
 that had not been sent is treated like one that starts after the resets: it
 either returns ``pslverr`` with no change or is performed once.
