@@ -883,37 +883,58 @@ function automatic bit [31:0] reset_tb_legal_value(elb_env env, bit [APB_ADDR_W-
   return value;
 endfunction
 
-// Bridge writes of the store seen at its probe, with the time of the edge they landed on
-class reset_tb_store_watch;
+// Store writes at the probe from every source, with the edge each landed on and its time
+class reset_tb_write_log;
   virtual elb_adc_if adc_vif;
   virtual elb_probe_if probe_vif;
-  bit running;
+  longint unsigned edge_number[$];
   realtime land_time[$];
-  int unsigned land_index[$];
-  bit [STORE_DATA_W-1:0] land_data[$];
+  int unsigned index[$];
+  bit [31:0] data[$];
+  int unsigned source[$];
 
   function new(virtual elb_adc_if adc_vif, virtual elb_probe_if probe_vif);
     this.adc_vif = adc_vif;
     this.probe_vif = probe_vif;
-    running = 1'b1;
   endfunction
 
   task run();
-    while (running) begin
+    forever begin
       @(probe_vif.mon_cb);
-      if (adc_vif.mon_cb.rst_n === 1'b1 && probe_vif.mon_cb.store_write_valid === 1'b1 &&
-          probe_vif.mon_cb.store_write_source == 2'd1) begin
+      if (adc_vif.mon_cb.rst_n === 1'b1 && probe_vif.mon_cb.store_write_valid === 1'b1) begin
+        edge_number.push_back(probe_vif.mon_cb.edge_count);
         land_time.push_back($realtime);
-        land_index.push_back(int'(probe_vif.mon_cb.store_write_index));
-        land_data.push_back(probe_vif.mon_cb.store_write_data);
+        index.push_back(int'(probe_vif.mon_cb.store_write_index));
+        data.push_back(32'(probe_vif.mon_cb.store_write_data));
+        source.push_back(int'(probe_vif.mon_cb.store_write_source));
       end
     end
   endtask
 
-  // The first landing of a word with a value after a time, or a negative time when none
-  function realtime landing(int unsigned index, bit [31:0] value, realtime after);
+  // Writes from one source on edges first..last, of one word, or of any word when word is negative
+  function int unsigned count(int word, int unsigned from_source, longint unsigned first,
+                              longint unsigned last);
+    int unsigned found;
+    found = 0;
+    foreach (edge_number[i])
+      if ((word < 0 || index[i] == word) && source[i] == from_source && edge_number[i] >= first &&
+          edge_number[i] <= last)
+        found++;
+    return found;
+  endfunction
+
+  // The first write of a word from one source on or after an edge, as its place in the log, or -1
+  function int first_write(int unsigned word, int unsigned from_source, longint unsigned from_edge);
+    foreach (edge_number[i])
+      if (index[i] == word && source[i] == from_source && edge_number[i] >= from_edge) return i;
+    return -1;
+  endfunction
+
+  // The first bridge landing of a word with a value after a time, or a negative time when none
+  function realtime landing(int unsigned word, bit [31:0] value, realtime after);
     foreach (land_time[i])
-      if (land_time[i] > after && land_index[i] == index && 32'(land_data[i]) == value) return land_time[i];
+      if (land_time[i] > after && index[i] == word && source[i] == REQ_BRIDGE && data[i] == value)
+        return land_time[i];
     return -1.0;
   endfunction
 endclass
@@ -931,7 +952,7 @@ task automatic reset_adc_during_ack(elb_env env);
   localparam int unsigned CALIBRATIONS = 32;
   localparam int unsigned TAIL_CYCLES = 6;
   localparam realtime STEP = 1.37ns;
-  reset_tb_store_watch watch;
+  reset_tb_write_log log;
   elb_apb_access_t item;
   elb_reg_info_t info;
   bit [APB_ADDR_W-1:0] addr;
@@ -960,9 +981,9 @@ task automatic reset_adc_during_ack(elb_env env);
   realtime longest;
 
   stream_tb_setup(env, 16, 1);
-  watch = new(env.adc_vif, env.probe_vif);
+  log = new(env.adc_vif, env.probe_vif);
   fork
-    watch.run();
+    log.run();
   join_none
   config_addrs = '{REG_LOCK_CFG, REG_RUNAWAY_CFG, REG_DWELL_CFG, REG_CENTRE_CFG, REG_MON_LEVEL};
   coef_words = env.cfg.is_gos() ? 3 * SUBADCS : 2 * SUBADCS;
@@ -1040,7 +1061,7 @@ task automatic reset_adc_during_ack(elb_env env);
           env.set_adc_reset(1'b0);
         end
       join
-      land = is_write ? watch.landing(word, item.wdata, setup_time) : -1.0;
+      land = is_write ? log.landing(word, item.wdata, setup_time) : -1.0;
 
       // Outcome of the access against the moment of the reset
       if (item.timed_out || item.aborted) begin
@@ -1104,7 +1125,6 @@ task automatic reset_adc_during_ack(elb_env env);
     $display("reset: %s %s with %s pulses swept", is_write ? "write" : "read",
              coefficient ? "coefficient" : "configuration", long_pulse ? "long" : "short");
   end
-  watch.running = 1'b0;
   $display("reset: %0d rounds, %0d accesses refused, %0d completed, CONV_READY back within %0d sys_clk cycles",
            rounds, refused, completed, max_rise);
   $display("reset: adc_rst_n fell before the access phase in %0d rounds, inside it in %0d, after pready in %0d",
@@ -1114,51 +1134,6 @@ task automatic reset_adc_during_ack(elb_env env);
   stream_tb_finish(env);
 endtask
 
-// Store writes at the probe from every source, with the edge each landed on
-class reset_tb_write_log;
-  virtual elb_adc_if adc_vif;
-  virtual elb_probe_if probe_vif;
-  longint unsigned edge_number[$];
-  int unsigned index[$];
-  bit [31:0] data[$];
-  int unsigned source[$];
-
-  function new(virtual elb_adc_if adc_vif, virtual elb_probe_if probe_vif);
-    this.adc_vif = adc_vif;
-    this.probe_vif = probe_vif;
-  endfunction
-
-  task run();
-    forever begin
-      @(probe_vif.mon_cb);
-      if (adc_vif.mon_cb.rst_n === 1'b1 && probe_vif.mon_cb.store_write_valid === 1'b1) begin
-        edge_number.push_back(probe_vif.mon_cb.edge_count);
-        index.push_back(int'(probe_vif.mon_cb.store_write_index));
-        data.push_back(32'(probe_vif.mon_cb.store_write_data));
-        source.push_back(int'(probe_vif.mon_cb.store_write_source));
-      end
-    end
-  endtask
-
-  // Writes from one source on edges first..last, of one word, or of any word when word is negative
-  function int unsigned count(int word, int unsigned from_source, longint unsigned first,
-                              longint unsigned last);
-    int unsigned found;
-    found = 0;
-    foreach (edge_number[i])
-      if ((word < 0 || index[i] == word) && source[i] == from_source && edge_number[i] >= first &&
-          edge_number[i] <= last)
-        found++;
-    return found;
-  endfunction
-
-  // The first write of a word from one source on or after an edge, as its place in the log, or -1
-  function int first_write(int unsigned word, int unsigned from_source, longint unsigned from_edge);
-    foreach (edge_number[i])
-      if (index[i] == word && source[i] == from_source && edge_number[i] >= from_edge) return i;
-    return -1;
-  endfunction
-endclass
 
 typedef enum int {
   HELD_FRAME_CFG,
